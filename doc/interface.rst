@@ -1,0 +1,740 @@
+Scoter-SM interface specification
+=================================
+
+Scoter-SM is one SIMT core. A command processor launches cooperative thread arrays (CTAs) on
+the launch port, and the core runs their threads in warps of 32 over the RV32IMAF instruction
+set with the SIMT extension described below. It reports the completion or trap of every CTA
+on the completion port. Instruction and data traffic use one 256-bit AXI4 master, global
+atomics use the atomic port, and an APB slave holds control, status and counters.
+
+This document gives everything that can be seen at the ports and registers. The reference
+model and the tests are written from it alone. The reference article on SIMT pipelines ("Le
+pipeline d'un coeur SIMT") describes the mechanisms by name; section numbers below refer to it.
+
+Builds
+------
+
+Both builds have the same ports and instruction set. They differ in size only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Scheduler partitions
+     - 2
+     - 1
+   * - Warp slots
+     - 32 (16 per partition)
+     - 8
+   * - Register granules per partition (8 registers of one warp)
+     - 64
+     - 32
+   * - Shared memory
+     - 64 KB
+     - 16 KB
+   * - L1 data cache
+     - 32 KB, 4-way, 128-byte lines
+     - 8 KB, 4-way
+   * - Instruction cache
+     - 16 KB, 4-way, 128-byte lines
+     - 8 KB, 4-way
+   * - CTA slots and CTA barriers
+     - 16
+     - 16
+
+Warp slot ``w`` of the Large build belongs to partition ``w mod 2``. The register granules of
+a warp are taken from its own partition.
+
+Clock and reset
+---------------
+
+The core has one clock, ``clk_i`` (target 320 MHz), and one active-low reset input,
+``rst_ni``. The reset is asserted asynchronously and released synchronously inside the core,
+two clock edges after ``rst_ni`` rises. While the internal reset is asserted:
+
+- ``launch_ready_o``, ``done_valid_o``, every AXI ``*valid`` output, ``m_axi_bready_o``,
+  ``m_axi_rready_o``, ``atom_req_valid_o`` and ``atom_rsp_ready_o`` are low, so no port accepts
+  or offers a transfer;
+- ``apb_pready_o`` is low, so an APB access waits until reset has ended.
+
+A reset ends every CTA without a completion report, and loses every outstanding AXI or
+atomic transaction. The memory system must be reset with the core, or must drop responses
+to requests made before the reset. The instruction and data caches are empty after reset,
+the control register returns to its reset value and every counter reads zero.
+
+Ports
+-----
+
+.. list-table:: Launch port (valid-ready, from the command processor)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``launch_valid_i``
+     - 1
+     - A launch descriptor is offered
+   * - ``launch_ready_o``
+     - 1
+     - The core takes the descriptor in this cycle
+   * - ``launch_pc_i``
+     - 32
+     - Entry PC, a multiple of 4
+   * - ``launch_cta_i``
+     - 32
+     - CTA index, returned by the ID read and in the report
+   * - ``launch_threads_i``
+     - 11
+     - Threads in the CTA, 1 to 1024
+   * - ``launch_regs_i``
+     - 7
+     - Registers per thread R, 8 to 64 in steps of 8
+   * - ``launch_smem_i``
+     - 17
+     - Shared-memory bytes of the CTA, 0 to 65536
+   * - ``launch_param_i``
+     - 32
+     - Parameter pointer, returned by the ID read
+
+.. list-table:: Completion port (valid-ready, to the command processor)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``done_valid_o``
+     - 1
+     - A report is offered and held until taken
+   * - ``done_ready_i``
+     - 1
+     - The command processor takes the report
+   * - ``done_cta_o``
+     - 32
+     - CTA index of the launch
+   * - ``done_status_o``
+     - 2
+     - 0 completed, 1 trapped, 2 rejected
+   * - ``done_warp_o``
+     - 5
+     - Warp index within the CTA of the trapping instruction
+   * - ``done_mask_o``
+     - 32
+     - Lanes of that warp that trapped
+   * - ``done_pc_o``
+     - 32
+     - PC of the trapping instruction
+   * - ``done_cause_o``
+     - 4
+     - Cause code (table below)
+
+For status 0 the warp, mask, PC and cause fields are zero. For status 2 the warp, mask and PC
+are zero and the cause is 13 or 14.
+
+The AXI4 master has the usual channels with these widths: ID 6 bits, address 32 bits, data
+256 bits, strobe 32 bits, length 8 bits, size 3 bits, burst 2 bits. There are no lock, cache,
+protection, QoS, region or user signals, which the slave must treat as normal, non-secure,
+unprivileged data accesses.
+
+.. list-table:: Atomic port
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``atom_req_valid_o``, ``atom_req_ready_i``
+     - 1, 1
+     - Request handshake
+   * - ``atom_req_op_o``
+     - 4
+     - Operation (table below)
+   * - ``atom_req_addr_o``
+     - 32
+     - Word address, a multiple of 4
+   * - ``atom_req_data_o``
+     - 32
+     - Source operand (store value of SC, operand of an AMO, zero for LR)
+   * - ``atom_req_id_o``
+     - 10
+     - Thread that owns an LR/SC reservation: warp slot in bits 9:5, lane in bits 4:0
+   * - ``atom_rsp_valid_i``, ``atom_rsp_ready_o``
+     - 1, 1
+     - Response handshake
+   * - ``atom_rsp_data_i``
+     - 32
+     - Old memory value (LR and AMOs), or 0 for a successful SC and 1 for a failed one
+   * - ``atom_rsp_err_i``
+     - 1
+     - The operation failed and memory is unchanged
+
+.. list-table:: APB slave (APB3, 32-bit data, 12-bit address)
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - 1 each
+     - APB control
+   * - ``apb_paddr_i``
+     - 12
+     - Byte address; bits 1:0 are ignored
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - 32 each
+     - Data
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - 1 each
+     - Ready (one wait state at most) and error
+
+Launches
+--------
+
+A descriptor is checked in the cycle it is offered. It is invalid when the entry PC is not a
+multiple of 4, the thread count is 0 or above 1024, R is not one of 8, 16, ..., 64, or the
+shared-memory size is above 65536. It never fits when it needs more shared memory than the
+build has, or more warps, or more register granules for one warp than a partition has. Either
+case is taken at once (``launch_ready_o`` high) and answered with a report of status 2, cause
+13 (invalid) or 14 (never fits), and nothing runs. An invalid descriptor is reported as 13 even
+if it would also never fit.
+
+A valid descriptor that fits the build is held (``launch_ready_o`` low) until the core has all
+of these free at once, and is then taken:
+
+- one CTA slot of 16, which also gives the CTA its barrier;
+- ceil(threads / 32) warp slots;
+- R / 8 register granules for each warp, contiguous within the warp's partition;
+- ceil(shared bytes / 1024) shared-memory granules of 1 KB, contiguous.
+
+Launches are taken in order. A held descriptor blocks the ones behind it. While the control
+register's enable bit is clear, or an instruction-cache invalidation is in progress, no
+descriptor is taken (the validity check of an offered descriptor still waits).
+
+Each warp starts with every thread at the entry PC and every register reading zero. Warp ``k``
+of the CTA holds threads ``32k`` to ``32k+31``; in the last warp only the threads below the
+CTA size exist (the launch mask). The warp's fcsr is zero.
+
+Completion and traps
+--------------------
+
+A CTA completes when every thread has exited and every load, store and atomic of its
+threads has retired (a store retires at its write response). Its resources are then freed and
+a report of status 0 is sent. Reports are sent in the order in which CTAs finish and may
+differ from launch order. A report that is not taken holds the next one, but the core keeps
+running.
+
+The first trap in a CTA aborts it. Its warps stop issuing, its in-flight instructions and
+memory requests are allowed to finish, and then its resources are freed and a report of
+status 1 is sent with the warp, lanes, PC and cause of that first trap. If several lanes of
+one instruction trap with the same cause, all of them are in the mask. When two traps of one
+CTA are seen in the same cycle, the lower warp index wins. Other CTAs are not disturbed.
+Stores and atomics of the aborted CTA that were issued before the trap may or may not reach
+memory; later instructions of its warps never execute. The last trap is also held in the
+APB registers.
+
+.. list-table:: Cause codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised by
+   * - 1
+     - Illegal instruction
+     - An encoding not listed in this document, a CSR number other than fflags, frm or fcsr,
+       an invalid static rounding mode, or an FP instruction executed with frm above 4
+       when its rounding mode is dynamic
+   * - 2
+     - Illegal register
+     - A register number at or above R/2 in any register field the instruction uses
+   * - 3
+     - Misaligned fetch
+     - A taken branch or jump whose target is not a multiple of 4 (lanes with that target)
+   * - 4
+     - Instruction access fault
+     - An AXI error response on the instruction-cache refill of the line being fetched
+   * - 5
+     - Misaligned load
+     - A load whose address is not a multiple of its size (global or shared)
+   * - 6
+     - Misaligned store or atomic
+     - A store, AMO, LR or SC whose address is not a multiple of its size
+   * - 7
+     - Load access fault
+     - An AXI error response on a beat that carried the lane's bytes
+   * - 8
+     - Store access fault
+     - An AXI error response to the write burst that carried the lane's bytes
+   * - 9
+     - Atomic fault
+     - ``atom_rsp_err_i`` on the lane's request
+   * - 10
+     - Shared range
+     - A shared-memory access that is not wholly inside the CTA's shared bytes
+   * - 11
+     - ECALL
+     - ``ecall``
+   * - 12
+     - EBREAK
+     - ``ebreak``
+   * - 13
+     - Launch invalid
+     - The launch check above
+   * - 14
+     - Launch never fits
+     - The launch check above
+
+Thread instruction set
+----------------------
+
+Each thread executes RV32I, M, A and F, with Zicsr for the three floating-point CSRs only.
+This is a subset of the RISC-V F extension, because fcsr is one register per warp:
+
+- An FP instruction ORs the exception flags raised by its active lanes into the warp's fflags.
+- A CSR instruction reads and writes the warp's fcsr, fflags or frm. If its lanes write different
+  values, the value of the highest active lane is written. Every active lane reads the value
+  before the write.
+- FENCE.I, the counters (``cycle``, ``time``, ``instret``) and every other CSR are absent and
+  raise cause 1.
+
+FP results follow IEEE 754 binary32 as RISC-V F requires: subnormals are kept, a NaN result is
+the canonical NaN 0x7FC00000, and the five rounding modes are supported statically and
+through frm. FMIN and FMAX follow the 2019 minimumNumber and maximumNumber rules of the F
+extension (version 2.2).
+
+ECALL and EBREAK trap (causes 11 and 12). WFI, MRET and the other privileged instructions
+raise cause 1.
+
+Registers
+~~~~~~~~~
+
+A CTA declares R registers per thread. Integer register ``xn`` and float register ``fn`` share
+register slot ``n``, so a CTA with R registers may use ``x0`` to ``x(R/2-1)`` and ``f0`` to
+``f(R/2-1)``. An instruction that names any other register in a field it uses traps with cause
+2 when it reaches issue. ``x0`` reads zero and writes to it are dropped. Every register reads
+zero until its first write in the CTA, whatever ran before on the same warp slot.
+
+Control transfer and convergence
+--------------------------------
+
+Each thread has its own PC and state: ready, blocked (at a convergence barrier or the CTA
+barrier), yielded, or exited. A warp runs one group at a time: the threads that are at one PC
+and are executing together. The rules below decide the order in which the groups of a warp
+run, and the reference model follows them exactly.
+
+- A branch, JAL or JALR moves each thread of the group to its own next PC. If every thread
+  goes to the same PC, the group continues there. Otherwise the group splits and a selection
+  is made.
+- A selection takes the lowest PC among ready threads, and the new group is every ready thread
+  at that PC. If no thread is ready and some are yielded, every yielded thread becomes ready
+  first. If no thread is ready or yielded, the warp waits (its threads are blocked or exited).
+- Each warp counts taken backward transfers: every branch, JAL or JALR of the running group
+  where at least one thread's next PC is lower than or equal to the instruction's PC. The count
+  is kept across divergence and reconvergence and restarts only when the warp yields. When the
+  count reaches the yield limit (APB, default 64) and some thread outside the group is ready or
+  yielded, the group's threads become yielded (at their next PCs), the count restarts, and a
+  selection is made. ``yield`` does the same at once, whatever the count.
+- ``exit`` marks the group's threads exited. A warp is finished when every thread of its launch
+  mask has exited.
+
+Every ready thread therefore runs before any yielded thread runs again, which releases a lock
+held by one thread of a warp while the others spin (section 4 of the reference article).
+
+Convergence barriers
+~~~~~~~~~~~~~~~~~~~~
+
+Each warp has 16 convergence barriers, each a participation mask and an arrival mask, both
+empty at launch.
+
+- ``cb.add b`` ORs the group into participation[b] and leaves arrival[b] unchanged.
+- ``cb.wait b`` ORs the group into arrival[b]. If every participant that has not exited has
+  arrived, the barrier is released: both masks are cleared and the arrived threads that are
+  not exited continue together at the instruction after ``cb.wait`` as the next group (they
+  are at one PC). Otherwise the group's threads become blocked and a selection is made.
+- When threads exit, each barrier is checked again in the same way. A barrier whose
+  participants have all exited or arrived is released, and its arrived threads become ready
+  at the PC after their ``cb.wait``.
+
+A ``cb.wait`` by threads that are not participants of the barrier counts them as arrived; it
+releases the barrier only under the same rule.
+
+CTA barrier
+~~~~~~~~~~~
+
+``bar.sync`` blocks the group at the CTA barrier. The CTA's barrier counts arrived threads and
+is released when the count equals the CTA's live threads (its size less the threads that have
+exited). Exits are counted too, so threads that exit early never hold the barrier. On release
+every blocked thread of the CTA becomes ready at the PC after its ``bar.sync``. The threads of
+one warp may reach the barrier from different paths.
+
+SIMT extension
+--------------
+
+The extension uses the custom-0 (0001011), custom-1 (0101011) and custom-2 (1011011) major
+opcodes. Fields are placed as in the base formats: rd in bits 11:7, funct3 in 14:12, rs1 in
+19:15, rs2 in 24:20, funct7 in 31:25, and the I-type immediate in 31:20. A field that the table
+marks 0 must be zero, and any encoding not in the table raises cause 1.
+
+.. list-table:: custom-0: IDs, control, warp operations and SFU
+   :header-rows: 1
+
+   * - Instruction
+     - funct3
+     - Other fields
+     - Operation
+   * - ``sct.id rd, sel``
+     - 000
+     - rs1 = 0, imm = sel
+     - rd = ID selected by sel (table below)
+   * - ``cb.add b``
+     - 001
+     - rd = 0, rs1 = 0, imm = 0x000 + b
+     - convergence barrier add, b in 0..15
+   * - ``cb.wait b``
+     - 001
+     - rd = 0, rs1 = 0, imm = 0x100 + b
+     - convergence barrier wait
+   * - ``yield``
+     - 001
+     - rd = 0, rs1 = 0, imm = 0x200
+     - yield the group
+   * - ``exit``
+     - 001
+     - rd = 0, rs1 = 0, imm = 0x300
+     - exit the group
+   * - ``bar.sync``
+     - 001
+     - rd = 0, rs1 = 0, imm = 0x400
+     - CTA barrier
+   * - ``vote.all rd, rs1``
+     - 010
+     - imm = 0
+     - rd = 1 if rs1 is non-zero in every active lane, else 0
+   * - ``vote.any rd, rs1``
+     - 010
+     - imm = 1
+     - rd = 1 if rs1 is non-zero in some active lane, else 0
+   * - ``vote.uni rd, rs1``
+     - 010
+     - imm = 2
+     - rd = 1 if rs1 has the same value in every active lane, else 0
+   * - ``ballot rd, rs1``
+     - 010
+     - imm = 3
+     - rd = mask of the active lanes whose rs1 is non-zero
+   * - ``shfl.idx rd, rs1, rs2``
+     - 011
+     - funct7 = 0
+     - source lane s = rs2
+   * - ``shfl.up rd, rs1, rs2``
+     - 011
+     - funct7 = 1
+     - s = lane - rs2
+   * - ``shfl.down rd, rs1, rs2``
+     - 011
+     - funct7 = 2
+     - s = lane + rs2
+   * - ``shfl.xor rd, rs1, rs2``
+     - 011
+     - funct7 = 3
+     - s = lane xor rs2
+   * - ``sfu.op fd, fs1``
+     - 100
+     - imm = op (0 rcp, 1 rsqrt, 2 exp2, 3 log2, 4 sin, 5 cos); rd and rs1 name float registers
+     - fd = approximation of the function of fs1
+
+For a shuffle, rd receives lane s's value of rs1, where rs2 is the lane's own value and is
+read as an unsigned number. If s is below 0 or above 31 (or rs2 is above 31 for shfl.idx
+and shfl.xor), or lane s is not in the active group, rd receives the lane's own rs1. Votes,
+ballot and shuffles see only the active lanes, and every active lane receives the result.
+
+.. list-table:: ID selectors of ``sct.id``
+   :header-rows: 1
+
+   * - sel
+     - Value
+   * - 0
+     - lane index within the warp, 0..31
+   * - 1
+     - thread index within the CTA, 32 x warp index + lane
+   * - 2
+     - warp index within the CTA
+   * - 3
+     - CTA index from the launch
+   * - 4
+     - CTA size in threads
+   * - 5
+     - parameter pointer from the launch
+   * - 6
+     - number of warps in the CTA
+
+Any other selector raises cause 1.
+
+.. list-table:: custom-1 and custom-2: shared memory
+   :header-rows: 1
+
+   * - Instruction
+     - Opcode
+     - funct3
+     - Operation
+   * - ``lds.b``, ``lds.h``, ``lds.w``, ``lds.bu``, ``lds.hu`` ``rd, imm(rs1)``
+     - custom-1, I-type
+     - 000, 001, 010, 100, 101
+     - load from shared address rs1 + imm, extended as LB, LH, LW, LBU, LHU
+   * - ``sts.b``, ``sts.h``, ``sts.w`` ``rs2, imm(rs1)``
+     - custom-2, S-type
+     - 000, 001, 010
+     - store to shared address rs1 + imm
+   * - ``amos.<op> rd, rs2, (rs1)``
+     - custom-2, R-type
+     - 011
+     - shared atomic at address rs1; bits 31:27 select the operation with the RV32A AMO codes
+       (add, swap, xor, and, or, min, max, minu, maxu); bits 26:25 are ignored
+
+A shared address is a byte offset within the CTA's shared memory. An access that is not wholly
+below the CTA's shared-memory size raises cause 10; one that is not aligned to its size raises
+cause 5 (loads) or 6 (stores and atomics). Shared memory is not initialized at launch. A CTA
+must write a location before reading it; what it reads before that is undefined.
+
+The approximate SFU functions raise no exception flags and ignore frm. Their accuracy:
+reciprocal and reciprocal square root within 1 ulp, exp2 and log2 within 2 ulp, sine and cosine
+within 2^-22 absolute for inputs in [-pi, pi]. Sine and cosine take their argument in radians.
+Special inputs give: rcp(+-0) = +-inf, rcp(+-inf) = +-0, rsqrt(+0) = +inf, rsqrt(-0) = -inf,
+rsqrt(x < 0) = NaN, exp2(-inf) = +0, exp2(+inf) = +inf, log2(0) = -inf, log2(x < 0) = NaN,
+log2(+inf) = +inf, sin and cos of an infinity = NaN; a NaN input gives the canonical NaN.
+
+Shared-memory conflicts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Shared memory has 32 banks of 4 bytes; byte address a is in bank (a / 4) mod 32. Lanes that
+read the same word are served together. Lanes that access different words of one bank are
+served one word per cycle. Several lanes that store to one word in one instruction leave the
+value of the highest such lane. Several lanes of one shared atomic on one word are performed
+one at a time in increasing lane order, and each lane receives the value before its own
+operation.
+
+Memory ordering
+---------------
+
+Global memory is reached through the L1 data cache, which is write-through and does not
+allocate on writes. A store or atomic removes its line from the L1D.
+
+- Each thread sees its own loads, stores and atomics to one address in program order: a load
+  returns the value of the latest store or atomic of the same thread to that address, or a
+  value written later by another thread.
+- Between different threads, and between different addresses of one thread, the order in which
+  accesses reach the L2 is free, except that FENCE orders them as below.
+- Lanes of one store instruction that write the same byte leave the value of the highest
+  such lane. Lanes of one global atomic instruction are sent to the atomic port in increasing
+  lane order, and the L2 performs them in the order received.
+- FENCE (any predecessor and successor sets) waits until the warp's stores and atomics have
+  been acknowledged and every load miss of the core outstanding at that moment has returned,
+  and then invalidates the whole L1D. Loads after the FENCE therefore see every value that was
+  in the L2 when the FENCE completed. FENCE is the only way to see another core's writes to a
+  line that is already cached.
+- An LR or AMO with aq set behaves as if a FENCE followed it: the warp's later loads see the L2
+  as it was when the atomic's response arrived.
+- LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
+  succeeds only if the same thread's reservation on that address is still valid. The L2 must
+  clear a thread's reservation on any store or atomic by another thread to the reserved word.
+- Instruction fetch reads memory through the instruction cache, which is not coherent with
+  stores. Code written to memory is seen only after the APB instruction-cache invalidation.
+
+Wherever two operations meet, the outcome is as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operations
+     - Outcome
+   * - Loads by different warps to one line
+     - All return the line's value; one refill serves them
+   * - A load and a store of different threads to one word, in one cycle
+     - Either order; the load returns the old or the new value
+   * - A store and an atomic of different threads to one word
+     - Order free; both are performed exactly once
+   * - Two global atomics to one word
+     - Performed one at a time in the order the L2 received them
+   * - An atomic and a load miss of other warps to one line
+     - The load returns a value at least as new as the atomic's result if the atomic was
+       acknowledged before the load was issued
+   * - A launch and an APB instruction-cache invalidation
+     - The launch waits until the invalidation has finished
+   * - Two stores of one thread to one word
+     - The later one's value remains
+
+AXI4 master
+-----------
+
+- Reads are INCR bursts of four 32-byte beats (ARLEN 3, ARSIZE 5) of one aligned 128-byte
+  line. Data-cache refills use ARID 0 to 31 (the MSHR index) and instruction-cache refills ARID
+  32 to 35. Read data of different IDs may interleave.
+- Writes are INCR bursts of one to four beats within one 128-byte line (ARSIZE 5), always on
+  AWID 0 with byte strobes for the written bytes. The slave must answer writes on one ID in
+  order, as AXI requires. Write data may precede its address.
+- A read response of SLVERR or DECERR on a beat marks the lanes whose bytes that beat carried.
+  A data-cache line with any errored beat is never installed. A load lane marked so traps with
+  cause 7; an instruction refill with an error traps the warp that fetches from it with cause 4
+  and the line is not installed.
+- A write response of SLVERR or DECERR traps every lane of the store instruction that wrote
+  into that burst with cause 8. EXOKAY is treated as OKAY.
+- The core accepts every R and B beat without backpressure on ``rready`` and ``bready`` except
+  while it is in reset. It never withdraws a valid.
+
+Atomic port
+-----------
+
+Global atomics, LR and SC leave on the atomic port, one lane per request. The L2 performs
+requests in the order it accepts them and returns one response per request in the same order.
+Requests are accepted whenever ``atom_req_ready_i`` is high; the core keeps ``atom_rsp_ready_o``
+high except in reset.
+
+.. list-table:: Atomic operations
+   :header-rows: 1
+
+   * - op
+     - Name
+     - Memory after
+     - Response data
+   * - 0
+     - LR
+     - unchanged, reservation set for the thread
+     - old value
+   * - 1
+     - SC
+     - data, if the reservation is valid
+     - 0 on success, 1 on failure
+   * - 2..10
+     - SWAP, ADD, XOR, AND, OR, MIN, MAX, MINU, MAXU
+     - the RV32A result
+     - old value
+
+An error response leaves memory unchanged and traps the lane with cause 9. An SC that fails
+because of the reservation is not an error.
+
+Control registers
+-----------------
+
+The APB slave answers in the second cycle of the access phase (one wait state). An address
+that is not in the table answers with ``apb_pslverr_o`` set: reads return zero and writes are
+dropped. Writes to read-only registers are ignored without an error. Counters are 32 bits,
+wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - [31:16] 0x5C7A, [15:8] version 1, [7:4] build (0 Small, 1 Large), [3:0] partitions
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] enable (reset 1), [1] scheduling mode (0 greedy-then-oldest, 1 loose round-robin,
+       reset 0), [2] icache_inval (write 1 to start, reads 0), [3] clear (write 1 to clear
+       every counter, reads 0), [31:16] yield limit (reset 64; 0 acts as 1)
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] idle (no resident CTA and no report waiting), [1] icache invalidation in progress,
+       [12:8] resident CTAs, [21:16] resident warps
+   * - 0x010
+     - TRAP_CTA
+     - RO
+     - CTA index of the last trap report
+   * - 0x014
+     - TRAP_INFO
+     - RO
+     - [31] valid (a trap has been reported since reset), [11:8] cause, [4:0] warp in CTA
+   * - 0x018
+     - TRAP_MASK
+     - RO
+     - lanes of the last trap
+   * - 0x01C
+     - TRAP_PC
+     - RO
+     - PC of the last trap
+   * - 0x100
+     - CYCLES
+     - RO
+     - cycles since reset or clear
+   * - 0x104, 0x108
+     - ISSUED0, ISSUED1
+     - RO
+     - instructions issued by partition 0 and 1, replays included
+   * - 0x10C, 0x110
+     - FMA_BUSY0, FMA_BUSY1
+     - RO
+     - cycles in which the partition's FMA pipe accepts a beat
+   * - 0x114, 0x118
+     - ALU_BUSY0, ALU_BUSY1
+     - RO
+     - cycles in which the partition's ALU accepts a beat
+   * - 0x11C, 0x120
+     - SFU_BUSY0, SFU_BUSY1
+     - RO
+     - cycles in which the partition's SFU holds at least one instruction
+   * - 0x124
+     - REPLAY_MSHR
+     - RO
+     - memory instructions refused for MSHRs, miss queue or pending-request table
+   * - 0x128
+     - REPLAY_WTRACK
+     - RO
+     - refused for the write tracker
+   * - 0x12C
+     - REPLAY_ORDER
+     - RO
+     - refused by a same-line ordering rule
+   * - 0x130
+     - REPLAY_BANK
+     - RO
+     - refused for a busy shared-memory bank
+   * - 0x134
+     - REPLAY_PORT
+     - RO
+     - refused for a busy atomic port or LSU input
+   * - 0x138, 0x13C
+     - BANK_CONFLICT0, BANK_CONFLICT1
+     - RO
+     - cycles in which a collector unit of the partition could not read an operand because its
+       register bank was busy
+   * - 0x140
+     - ICACHE_HIT
+     - RO
+     - instruction packets read from the instruction cache
+   * - 0x144
+     - ICACHE_MISS
+     - RO
+     - fetches that missed the instruction cache
+   * - 0x148
+     - DCACHE_HIT
+     - RO
+     - load line requests that hit the L1D
+   * - 0x14C
+     - DCACHE_MISS
+     - RO
+     - load line requests that missed the L1D
+   * - 0x150
+     - AXI_RD_BEATS
+     - RO
+     - R beats accepted
+   * - 0x154
+     - AXI_WR_BEATS
+     - RO
+     - W beats accepted
+   * - 0x158
+     - ATOMICS
+     - RO
+     - requests accepted by the atomic port
+
+Partition 1 counters read zero in the Small build. The C header ``sw/sct_regs.h`` gives the same
+map.
+
+The instruction-cache invalidation started by CTRL.icache_inval clears every line and makes
+refills in flight at that moment complete without installing their lines. It finishes within
+8 cycles of the write when no refill is in flight, and otherwise when the last of them returns.
+Warps that fetch during it miss and refill again.

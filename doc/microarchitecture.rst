@@ -1,0 +1,124 @@
+Scoter-SM microarchitecture
+===========================
+
+These notes give the contracts between the units of the core. The ports of every unit are
+fixed by ``sct_core``, and the transfer types are in ``sct_pkg``. What the core shows at its
+ports is in the interface specification.
+
+Warp slots and IDs
+------------------
+
+Core-wide warp slot ``w`` (``warp_id_t``) lives in partition ``part_of(w)`` at local index
+``local_of(w)`` (``lwarp_id_t``). Shared units (dispatch, fetch, LSU, L1D) use the core-wide
+slot. Interfaces that belong to one partition carry the local index.
+
+Launch and abort (``sct_warp_ctl_if``)
+--------------------------------------
+
+- ``init_valid`` is a one-cycle strobe per warp, with the entry PC, the launch mask, R and the
+  base register granule. Every unit that keeps per-warp state resets it for that slot in the
+  same cycle: fetch empties the warp's buffer and waits for the first redirect, convergence
+  sets every launched thread ready at the PC and sends the first redirect itself, the scheduler
+  clears scoreboard, holds, replay entry and fcsr, and the collector clears the warp's written
+  bits and records the base granule.
+- ``abort[w]`` rises when the warp's CTA takes its first trap and stays high until the slot is
+  launched again. While it is high the scheduler issues nothing for the warp, retires its replay
+  entry (as an instruction whose remaining lanes are dropped), and fetch stops fetching it.
+  Instructions already past issue finish normally.
+- Dispatch frees a CTA only when every one of its warps is idle (``warp_idle_o`` of its
+  scheduler: nothing issued and not retired, no replay entry) and, for a completion, finished.
+
+Fetch to scheduler (``sct_ibuf_if``)
+------------------------------------
+
+- ``head_valid[l]`` and ``head[l]`` show the oldest buffered instruction of local warp ``l``
+  with its PC and the group mask it was fetched under. ``pop`` for ``pop_warp`` removes it at
+  the clock edge; the next entry is visible in the next cycle.
+- Decode fills the micro-op. Register checks against R are done in decode: an instruction that
+  fails one carries ``trap`` and is still buffered. Fetch halts a warp after any instruction
+  with ``ctrl`` set (branches, jumps, ``cb.add``, ``cb.wait``, ``yield``, ``exit``,
+  ``bar.sync``, ECALL, EBREAK and every trapping instruction) and drops the rest of its
+  packet. It fetches the warp again only after a redirect.
+- FENCE and CSR instructions have ``serial`` set. The scheduler issues them only into an empty
+  warp and issues nothing more for the warp until they retire.
+
+Convergence (``sct_branch_if``, ``sct_redirect_if``, ``sct_cta_if``)
+--------------------------------------------------------------------
+
+- The ALU sends one ``sct_branch_if`` transfer for every instruction with ``ctrl`` set that it
+  executes (not for trapping ones, which never issue): ``mask`` is the group, ``taken`` the lanes
+  whose branch is taken (the whole group for JAL and JALR), ``target`` the per-lane target of a
+  taken lane. The fall-through PC is ``pc + 4``. ``barrier`` carries b of ``cb.add`` and
+  ``cb.wait``. The ALU holds the transfer until ``ready``.
+- Convergence answers each transfer, and each release of a blocked group, with exactly one
+  redirect (warp, PC, group) when the warp has a group to run. Launch gives the first redirect.
+  A warp with nothing to run gets no redirect until a barrier release or yield makes a group.
+- Exits are reported to dispatch as ``exit_count`` threads; ``finish_valid`` once per warp when
+  its whole launch mask has exited. ``bar.sync`` reports its group's thread count as
+  ``bar_count``; dispatch raises ``bar_release[l]`` for every warp of the CTA in the partition
+  when the barrier is complete.
+
+Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``sct_retire_if``)
+----------------------------------------------------------------------------------------------------------
+
+- The scheduler chooses a free collector unit (it tracks them itself: a unit is busy from issue
+  until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
+  the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
+  issue.
+- The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
+  or an unwritten register). It moves a complete instruction into the staging register of its
+  pipe when that is empty, strobes ``collected`` for the unit, and presents the instruction to the
+  pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. Pipes
+  apply ``imm`` and ``use_imm`` themselves.
+- A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
+  joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
+  instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
+  with ``last`` set, which is its retirement. ``rclass`` tells the scheduler's memory holds what
+  retired. ``fflags`` is ORed over the active lanes; CSR instructions send the new fcsr with
+  ``fcsr_we``.
+- ``whole`` writebacks may widen their mask over lanes that are exited or not launched. Per-line
+  load writebacks never widen.
+- The collector reports each ``last`` writeback on ``sct_retire_if`` in the cycle its bank write
+  is done (or at once when nothing is written). The scheduler frees the scoreboard entry, applies
+  fflags and fcsr and updates its memory holds there.
+
+Memory instructions (``sct_lsu_evt_if``)
+----------------------------------------
+
+- A warp has at most one memory instruction between issue and acceptance. The LSU strobes
+  ``accept_valid`` when every lane of it has been accepted, or ``refuse_valid`` with the lanes
+  still to do, the resource it waits for and ``refuse_seq``.
+- ``wake_count[r]`` is the number of entries of resource r freed in the cycle. The scheduler
+  keeps, per resource, a wrapping sum of these counts. A refusal whose ``refuse_seq`` differs from
+  the scheduler's sum for its resource at arrival is woken at once; otherwise it waits, and each
+  cycle the oldest waiters on r, up to ``wake_count[r]``, are woken. A woken entry replays with
+  priority over new issue.
+- The instruction stays counted as not collected for the write-after-read check until its
+  acceptance. Retirement comes later as its final writeback.
+- Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
+  with the lanes that did not trap written back.
+
+Writeback and retire classes
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - rclass
+     - When its ``last`` writeback is sent
+   * - ALU, FMA, SFU, control, CSR
+     - other
+     - after its result is computed (control: after the branch transfer is taken)
+   * - Global or shared load
+     - load
+     - when every lane's data has been written back or dropped
+   * - Global or shared store
+     - store
+     - global: when every write burst it used has its response; shared: when written
+   * - Atomic, LR, SC (global or shared)
+     - atomic
+     - when every lane's response is back
+   * - FENCE
+     - other
+     - when the fence has completed in the L1D

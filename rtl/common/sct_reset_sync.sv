@@ -1,0 +1,21 @@
+// Reset synchronizer for the core clock.
+module sct_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  // Assertion is asynchronous so the core resets without a clock; release is
+  // synchronous so every flop leaves reset in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sync_q <= '0;
+    else sync_q <= {sync_q[STAGES-2:0], 1'b1};
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+endmodule

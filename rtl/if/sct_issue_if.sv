@@ -1,0 +1,20 @@
+// Issue from a scheduler into a collector unit it has chosen, and the collector events back.
+interface sct_issue_if;
+
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+
+  logic                    valid;
+  cu_id_t                  cu;
+  lwarp_id_t               warp;
+  uop_t                    uop;
+  word_t                   pc;
+  lane_mask_t              mask;
+  logic                    replay;
+  logic       [       7:0] fcsr;
+  logic       [NUM_CU-1:0] collected;  // unit moved its operands to a staging register and is free
+
+  modport sched(output valid, cu, warp, uop, pc, mask, replay, fcsr, input collected);
+  modport opc(input valid, cu, warp, uop, pc, mask, replay, fcsr, output collected);
+
+endinterface

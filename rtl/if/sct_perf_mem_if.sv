@@ -1,0 +1,19 @@
+// Counter strobes of the shared front end and memory path.
+interface sct_perf_mem_if;
+
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+
+  logic [NUM_WAIT_RES-1:0] replay;  // lsu, one per refusal, by resource
+  logic                    icache_hit;  // fetch, per packet read
+  logic                    icache_miss;
+  logic                    dcache_hit;  // l1d, per load line request
+  logic                    dcache_miss;
+  logic                    atomic;  // l1d, per request on the atomic port
+
+  modport lsu(output replay);
+  modport fetch(output icache_hit, icache_miss);
+  modport l1d(output dcache_hit, dcache_miss, atomic);
+  modport regs(input replay, icache_hit, icache_miss, dcache_hit, dcache_miss, atomic);
+
+endinterface

@@ -1,0 +1,17 @@
+// Counter strobes of one partition, each driven by the unit that sees it.
+interface sct_perf_part_if;
+
+  logic issued;  // sched
+  logic alu_busy;  // alu
+  logic fma_busy;  // fma
+  logic sfu_busy;  // sfu
+  logic bank_conflict;  // opc
+
+  modport sched(output issued);
+  modport alu(output alu_busy);
+  modport fma(output fma_busy);
+  modport sfu(output sfu_busy);
+  modport opc(output bank_conflict);
+  modport regs(input issued, alu_busy, fma_busy, sfu_busy, bank_conflict);
+
+endinterface

@@ -1,0 +1,23 @@
+// One collected instruction moving from a staging register into a pipe, 16 lanes a beat.
+interface sct_pipe_if;
+
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+
+  logic             valid;
+  logic             ready;
+  logic             beat;  // 0 carries lanes 0..15, 1 carries lanes 16..31
+  lwarp_id_t        warp;
+  uop_t             uop;
+  word_t            pc;
+  lane_mask_t       mask;
+  logic             replay;
+  logic       [7:0] fcsr;
+  half_data_t       a;  // rs1
+  half_data_t       b;  // rs2
+  half_data_t       c;  // rs3
+
+  modport opc(output valid, beat, warp, uop, pc, mask, replay, fcsr, a, b, c, input ready);
+  modport pipe(input valid, beat, warp, uop, pc, mask, replay, fcsr, a, b, c, output ready);
+
+endinterface

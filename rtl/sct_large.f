@@ -1,0 +1,2 @@
+pkg/sct_cfg_large.sv
+-F sct_files.f

@@ -1,0 +1,2 @@
+pkg/sct_cfg_small.sv
+-F sct_files.f
