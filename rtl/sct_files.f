@@ -20,7 +20,5 @@ if/sct_axi_if.sv
 if/sct_atom_if.sv
 common/sct_reset_sync.sv
 common/sct_ram_sp.sv
-common/macros/fakeram7_64x256.sv
-common/macros/fakeram7_256x256.sv
-common/macros/fakeram7_256x32.sv
+regs/sct_regs.sv
 core/sct_core.sv

@@ -1,2 +1,3 @@
 pkg/sct_cfg_small.sv
 -F sct_files.f
+-F sct_macros.f

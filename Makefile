@@ -1,0 +1,67 @@
+# Scoter-SM build, lint and test targets.
+
+BUILD ?= build
+BUILDS := small large
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+CC ?= cc
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+KNOWN_ISSUES := dv/known_issues.txt
+
+# Tool-specific targets: elab, synthesis and the second simulator.
+include tools/flow.mk
+
+.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants model clean
+
+all: ci
+
+ci: lint test elab mutants
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -F rtl/sct_$$b.f rtl/lint.vlt --top-module sct_core || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint slang $$b"; \
+	  $(SLANG) -q -F rtl/sct_$$b.f --top sct_core || exit 1; \
+	done
+
+# TESTS
+test: unit top
+
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs $(JOBS)
+
+top:
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --known $(KNOWN_ISSUES) --jobs $(JOBS)
+
+# MUTANTS
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# PROTOCOL MODELS (outside CI)
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in model/*.m; do \
+	  n=$$(basename $$m .m); \
+	  $(RUMUR) --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
+	  echo "model $$n"; \
+	  timeout 300 $(BUILD)/model/$$n || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+// Lint waivers that apply across files.
+`verilator_config
