@@ -1,0 +1,24 @@
+# Team tool steps: elaboration checks with gatesyn, simulation with Poppy.
+
+GATESYN ?= gatesyn
+POPPY ?= poppy
+
+.PHONY: elab elab-small elab-large poppy-unit
+
+elab: elab-small elab-large
+
+# No latch, combinational loop, undriven or multiply driven net. The macro
+# simulation models are trusted, so their arrays are not judged as logic.
+elab-%:
+	@echo "elab $*"
+	@cd rtl && $(GATESYN) lint --top sct_core --rules chip --no-latches \
+	  --ours common/macros/fakeram7_64x256.sv \
+	  --ours common/macros/fakeram7_256x256.sv \
+	  --ours common/macros/fakeram7_256x32.sv \
+	  pkg/sct_cfg_$*.sv -F sct_files.f
+
+# A unit testbench under the second simulator.
+poppy-unit-%:
+	@mkdir -p $(BUILD)/poppy/$*
+	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors; fi
+	$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors
