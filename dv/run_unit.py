@@ -26,6 +26,8 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--strict", action="store_true",
+                        help="ignore the known-issues list and report a build failure as 3")
     args = parser.parse_args()
 
     name = f"unit-{args.unit}"
@@ -36,6 +38,7 @@ def main():
     log = build / "run.log"
 
     passed = False
+    built = True
     generator = source / "gen.py"
     steps = []
     if generator.exists():
@@ -48,9 +51,14 @@ def main():
         for step in steps:
             result = subprocess.run(step, stdout=out, stderr=subprocess.STDOUT)
             if result.returncode != 0:
+                built = step[0] != "verilator"
                 break
         else:
             passed = "TEST PASSED" in log.read_text()
+
+    if args.strict:
+        print(f"{name}: {'PASS' if passed else 'FAIL' if built else 'BUILD ERROR'}")
+        return 0 if passed else 1 if built else 3
 
     expected_fail = name in known_failures(args.known)
     if passed and expected_fail:
