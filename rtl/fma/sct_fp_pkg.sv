@@ -1,0 +1,151 @@
+// Binary32 field helpers shared by the FMA and SFU pipes.
+package sct_fp_pkg;
+
+  // FORMAT
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRAC_W = 23;
+  localparam int unsigned MANT_W = FRAC_W + 1;
+  localparam int unsigned BIAS = 127;
+  localparam logic [EXP_W-1:0] EXP_MAX = 8'hFF;
+  localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] INF_BITS = 32'h7F80_0000;
+  localparam logic [31:0] MAX_FINITE_BITS = 32'h7F7F_FFFF;
+  localparam logic [31:0] ONE_BITS = 32'h3F80_0000;
+
+  // ROUNDING MODES
+  localparam logic [2:0] RM_RNE = 3'd0;
+  localparam logic [2:0] RM_RTZ = 3'd1;
+  localparam logic [2:0] RM_RDN = 3'd2;
+  localparam logic [2:0] RM_RUP = 3'd3;
+  localparam logic [2:0] RM_RMM = 3'd4;
+  localparam logic [2:0] RM_DYN = 3'd7;
+
+  // FFLAGS BITS
+  localparam int unsigned FLAG_NX = 0;
+  localparam int unsigned FLAG_UF = 1;
+  localparam int unsigned FLAG_OF = 2;
+  localparam int unsigned FLAG_DZ = 3;
+  localparam int unsigned FLAG_NV = 4;
+
+  typedef struct packed {
+    logic zero;
+    logic subnormal;
+    logic normal;
+    logic infinity;
+    logic snan;
+    logic qnan;
+  } fp_class_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The helpers below look at some fields of a whole word only.
+  function automatic fp_class_t classify(input logic [31:0] x);
+    fp_class_t c;
+    logic exp_zero;
+    logic exp_ones;
+    logic frac_zero;
+    exp_zero = (x[30:23] == '0);
+    exp_ones = (x[30:23] == EXP_MAX);
+    frac_zero = (x[22:0] == '0);
+    c.zero = exp_zero && frac_zero;
+    c.subnormal = exp_zero && !frac_zero;
+    c.normal = !exp_zero && !exp_ones;
+    c.infinity = exp_ones && frac_zero;
+    c.snan = exp_ones && !frac_zero && !x[22];
+    c.qnan = exp_ones && x[22];
+    return c;
+  endfunction
+
+  // Significand with the hidden bit, and the exponent a subnormal really has.
+  function automatic logic [MANT_W-1:0] mantissa(input logic [31:0] x);
+    return {x[30:23] != '0, x[22:0]};
+  endfunction
+
+  function automatic logic [EXP_W-1:0] exponent(input logic [31:0] x);
+    return (x[30:23] == '0) ? 8'd1 : x[30:23];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Whether the magnitude moves up by one unit in the last place.
+  function automatic logic round_up(input logic [2:0] rm, input logic sign, input logic lsb,
+                                    input logic guard, input logic sticky);
+    logic up;
+    unique case (rm)
+      RM_RNE:  up = guard && (sticky || lsb);
+      RM_RTZ:  up = 1'b0;
+      RM_RDN:  up = sign && (guard || sticky);
+      RM_RUP:  up = !sign && (guard || sticky);
+      RM_RMM:  up = guard;
+      default: up = guard && (sticky || lsb);
+    endcase
+    return up;
+  endfunction
+
+  // Infinity or the largest finite value, as the rounding direction allows.
+  function automatic logic [31:0] overflow_value(input logic [2:0] rm, input logic sign);
+    logic to_inf;
+    unique case (rm)
+      RM_RTZ:  to_inf = 1'b0;
+      RM_RDN:  to_inf = sign;
+      RM_RUP:  to_inf = !sign;
+      default: to_inf = 1'b1;
+    endcase
+    return {sign, to_inf ? INF_BITS[30:0] : MAX_FINITE_BITS[30:0]};
+  endfunction
+
+  // Rounds a normalized significand (bit 31 is the integer bit) with its
+  // unbiased exponent, denormalizing below the normal range. Tininess is
+  // judged after rounding. Returns {fflags, result}.
+  localparam int unsigned SIG_W = 32;
+  localparam int unsigned SIG_LSB = SIG_W - MANT_W;  // 8
+
+  function automatic logic [36:0] round_pack(input logic sign, input logic signed [11:0] exp,
+                                             input logic [SIG_W-1:0] sig, input logic sticky_in,
+                                             input logic [2:0] rm);
+    logic signed [11:0] biased;
+    logic [11:0] denorm;
+    logic [SIG_W-1:0] shifted;
+    logic [SIG_W-1:0] lost;
+    logic [EXP_W+1:0] exp_field;
+    logic sticky;
+    logic up;
+    logic carry_to_normal;
+    logic [EXP_W+FRAC_W+1:0] rounded;
+    logic [31:0] result;
+    logic [4:0] flags;
+
+    biased = exp + 12'sd127;
+    shifted = sig;
+    lost = '0;
+    exp_field = biased[EXP_W+1:0];
+    if (biased < 12'sd1) begin
+      denorm = 12'(12'sd1 - biased);
+      exp_field = '0;
+      if (denorm >= 12'(SIG_W)) begin
+        shifted = '0;
+        lost = sig;
+      end else begin
+        shifted = sig >> denorm;
+        lost = sig << (12'(SIG_W) - denorm);
+      end
+    end
+    sticky = sticky_in || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
+    up = round_up(rm, sign, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+    rounded = {exp_field, shifted[SIG_W-2:SIG_LSB]} + (EXP_W + FRAC_W + 2)'(up);
+
+    carry_to_normal = (biased == 12'sd0) && (&sig[SIG_W-1:SIG_LSB]) &&
+        round_up(rm, sign, sig[SIG_LSB], sig[SIG_LSB-1], sticky_in || (sig[SIG_LSB-2:0] != '0));
+
+    flags = '0;
+    flags[FLAG_NX] = shifted[SIG_LSB-1] || sticky;
+    if (rounded[EXP_W+FRAC_W+1:FRAC_W] >= (EXP_W + 2)'(EXP_MAX)) begin
+      result = overflow_value(rm, sign);
+      flags[FLAG_OF] = 1'b1;
+      flags[FLAG_NX] = 1'b1;
+    end else begin
+      result = {sign, rounded[EXP_W+FRAC_W-1:0]};
+      flags[FLAG_UF] = flags[FLAG_NX] && (biased < 12'sd1) && !carry_to_normal;
+    end
+    return {flags, result};
+  endfunction
+
+endpackage
