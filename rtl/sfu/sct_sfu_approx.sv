@@ -1,0 +1,510 @@
+// One lane of the SFU's table-interpolated functions, twelve stages deep.
+module sct_sfu_approx
+  import sct_pkg::*;
+  import sct_fp_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      advance_i,
+    input  sfu_func_e func_i,
+    input  word_t     x_i,
+    output word_t     result_o
+);
+
+  localparam int unsigned MAG_W = 64;
+  localparam int unsigned LZC_W = 7;
+  localparam int unsigned SEXP_W = 12;
+  localparam int unsigned PROD_W = 57;  // mantissa times the turns-per-radian constant
+  localparam int unsigned FIX_W = 40;  // exp2 argument, 8 integer and 32 fraction bits
+  localparam int unsigned TURN_W = 32;  // fraction of a turn
+  localparam int unsigned DX_W = 22;
+  localparam int unsigned DQ_W = 16;
+  localparam int unsigned C0_W = 34;
+  localparam int unsigned C1_W = 28;
+  localparam int unsigned C2_W = 20;
+  localparam int unsigned COEF_FRAC = 31;
+  localparam int unsigned LOG_T_W = 25;  // m - 1 with 24 fraction bits
+  localparam int unsigned LOG_FRAC = 55;  // fraction bits of the log2 sum
+  localparam int signed SMALL_ANGLE_EXP = -12;  // sin x = x and cos x = 1 below 2^-11
+  localparam int signed EXP2_RANGE_EXP = 8;  // |x| >= 256 saturates exp2
+  localparam int signed TURN_SHIFT = 26;
+  localparam logic [32:0] TURNS_PER_RADIAN = 33'h1_45F3_06DD;  // 2^35 / (2 pi), rounded
+  localparam logic [TURN_W-1:0] QUARTER_TURN = 32'h4000_0000;
+
+  localparam logic [2:0] TABLE_RCP = 3'd0;
+  localparam logic [2:0] TABLE_RSQRT = 3'd1;
+  localparam logic [2:0] TABLE_EXP2 = 3'd2;
+  localparam logic [2:0] TABLE_LOG2 = 3'd3;
+  localparam logic [2:0] TABLE_SIN = 3'd4;
+
+  typedef logic signed [SEXP_W-1:0] sexp_t;
+
+  typedef struct packed {
+    sfu_func_e func;
+    logic      sign;
+    word_t     special;
+    logic      special_valid;
+  } side_t;
+
+  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
+    logic [4:0] count;
+    logic found;
+    count = 5'(MANT_W);
+    found = 1'b0;
+    for (int i = MANT_W - 1; i >= 0; i--) begin
+      if (!found && value[i]) begin
+        count = 5'(MANT_W - 1 - i);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LZC_W-1:0] lead_zeros64(input logic [MAG_W-1:0] value);
+    logic [LZC_W-1:0] count;
+    logic found;
+    count = LZC_W'(MAG_W);
+    found = 1'b0;
+    for (int i = MAG_W - 1; i >= 0; i--) begin
+      if (!found && value[i]) begin
+        count = LZC_W'(MAG_W - 1 - i);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // STAGE 1: UNPACK, NORMALIZE, SPECIAL INPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Normal and subnormal inputs take the same path.
+  fp_class_t in_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MANT_W-1:0] raw_mant;
+  logic [4:0] in_zeros;
+  logic [MANT_W-1:0] norm_mant;
+  sexp_t raw_exp;
+  sexp_t norm_exp;
+  logic [FIX_W-1:0] exp2_fixed;
+  logic [5:0] exp2_shift;
+  word_t special;
+  logic special_valid;
+  logic in_nan;
+
+  always_comb begin
+    in_class = classify(x_i);
+    in_nan = in_class.snan || in_class.qnan;
+    raw_mant = mantissa(x_i);
+    in_zeros = lead_zeros24(raw_mant);
+    norm_mant = raw_mant << in_zeros;
+    raw_exp = sexp_t'(exponent(x_i)) - sexp_t'(BIAS);
+    norm_exp = raw_exp - sexp_t'(in_zeros);
+
+    exp2_shift = 6'(sexp_t'(EXP2_RANGE_EXP - 1) - raw_exp);
+    if (raw_exp < sexp_t'(EXP2_RANGE_EXP - 1 - FIX_W)) exp2_fixed = '0;
+    else exp2_fixed = {raw_mant, (FIX_W - MANT_W)'(0)} >> exp2_shift;
+
+    special = CANONICAL_NAN;
+    special_valid = in_nan;
+    unique case (func_i)
+      SFU_RCP: begin
+        if (in_class.zero) begin
+          special = {x_i[31], INF_BITS[30:0]};
+          special_valid = 1'b1;
+        end else if (in_class.infinity) begin
+          special = {x_i[31], 31'd0};
+          special_valid = 1'b1;
+        end
+      end
+      SFU_RSQ: begin
+        if (in_class.zero) begin
+          special = {x_i[31], INF_BITS[30:0]};
+          special_valid = 1'b1;
+        end else if (x_i[31]) begin
+          special_valid = 1'b1;
+        end else if (in_class.infinity) begin
+          special = '0;
+          special_valid = 1'b1;
+        end
+      end
+      SFU_EXP2: begin
+        if (!in_nan && (in_class.infinity || raw_exp >= sexp_t'(EXP2_RANGE_EXP))) begin
+          special = x_i[31] ? 32'd0 : INF_BITS;
+          special_valid = 1'b1;
+        end
+      end
+      SFU_LOG2: begin
+        if (in_class.zero) begin
+          special = {1'b1, INF_BITS[30:0]};
+          special_valid = 1'b1;
+        end else if (x_i[31]) begin
+          special_valid = 1'b1;
+        end else if (in_class.infinity) begin
+          special = INF_BITS;
+          special_valid = 1'b1;
+        end
+      end
+      SFU_SIN, SFU_COS: begin
+        if (in_class.infinity) special_valid = 1'b1;
+        else if (!in_nan && raw_exp <= sexp_t'(SMALL_ANGLE_EXP)) begin
+          special = (func_i == SFU_SIN) ? x_i : ONE_BITS;
+          special_valid = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  side_t side1_q;
+  logic [MANT_W-1:0] s1_mant_q;
+  sexp_t s1_exp_q;
+  sexp_t s1_raw_exp_q;
+  logic [PROD_W-1:0] s1_turn_product_q;
+  logic [FIX_W-1:0] s1_fixed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side1_q <= '{func: func_i, sign: x_i[31], special: special, special_valid: special_valid};
+      s1_mant_q <= norm_mant;
+      s1_exp_q <= norm_exp;
+      s1_raw_exp_q <= raw_exp;
+      s1_turn_product_q <= raw_mant * TURNS_PER_RADIAN;
+      s1_fixed_q <= exp2_fixed;
+    end
+  end
+
+  // STAGE 2: TURNS OF THE ANGLE, EXP2 INTEGER AND FRACTION
+  sexp_t turn_shift;
+  logic [TURN_W-1:0] turns;
+  logic signed [FIX_W:0] exp2_signed;
+
+  always_comb begin
+    turn_shift = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
+    if (turn_shift >= sexp_t'(TURN_W)) turns = '0;
+    else if (turn_shift >= 0) turns = TURN_W'(s1_turn_product_q << turn_shift);
+    else if (turn_shift <= -sexp_t'(PROD_W)) turns = '0;
+    else turns = TURN_W'(s1_turn_product_q >> (-turn_shift));
+    exp2_signed = side1_q.sign ? -$signed({1'b0, s1_fixed_q}) : $signed({1'b0, s1_fixed_q});
+  end
+
+  side_t side2_q;
+  logic [MANT_W-1:0] s2_mant_q;
+  sexp_t s2_exp_q;
+  logic [TURN_W-1:0] s2_turns_q;
+  logic signed [FIX_W:0] s2_exp2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side2_q <= side1_q;
+      s2_mant_q <= s1_mant_q;
+      s2_exp_q <= s1_exp_q;
+      s2_turns_q <= turns;
+      s2_exp2_q <= exp2_signed;
+    end
+  end
+
+  // STAGE 3: SIGNED TURNS, LOG2 ARGUMENT
+  logic [TURN_W-1:0] signed_turns;
+  logic signed [LOG_T_W-1:0] log_t;
+
+  always_comb begin
+    signed_turns = (side2_q.sign ? (~s2_turns_q + 1'b1) : s2_turns_q) +
+        ((side2_q.func == SFU_COS) ? QUARTER_TURN : '0);
+    // m in [1.5, 2) is taken as m / 2 so that log2 never cancels.
+    if (s2_mant_q[FRAC_W-1])
+      log_t = $signed({2'b0, s2_mant_q[FRAC_W-1:0]}) - (LOG_T_W'(1) << FRAC_W);
+    else log_t = $signed({1'b0, s2_mant_q[FRAC_W-1:0], 1'b0});
+  end
+
+  side_t side3_q;
+  logic [MANT_W-1:0] s3_mant_q;
+  sexp_t s3_exp_q;
+  logic [TURN_W-1:0] s3_turns_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last fraction bits fall below the table offset.
+  logic signed [FIX_W:0] s3_exp2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [LOG_T_W-1:0] s3_log_t_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side3_q <= side2_q;
+      s3_mant_q <= s2_mant_q;
+      s3_exp_q <= s2_exp_q;
+      s3_turns_q <= signed_turns;
+      s3_exp2_q <= s2_exp2_q;
+      s3_log_t_q <= log_t;
+    end
+  end
+
+  // STAGE 4: TABLE INDEX AND OFFSET
+  localparam int unsigned QUADRANT_W = TURN_W - 2;
+
+  logic [2:0] table_select;
+  logic [7:0] table_index;
+  logic [DX_W-1:0] offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The peak case replaces the table at a full quarter, and the last bit is below the offset.
+  logic [QUADRANT_W:0] reflected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic quadrant_odd;
+  logic peak;  // the angle is exactly an odd quarter turn
+  sexp_t result_exp;  // exponent of the magnitude's bit 0
+  logic result_sign;
+
+  always_comb begin
+    quadrant_odd = s3_turns_q[QUADRANT_W];
+    reflected = quadrant_odd ? ((QUADRANT_W + 1)'(1) << QUADRANT_W) - {1'b0, s3_turns_q[QUADRANT_W-1:0]} :
+        {1'b0, s3_turns_q[QUADRANT_W-1:0]};
+    peak = quadrant_odd && (s3_turns_q[QUADRANT_W-1:0] == '0);
+    result_sign = 1'b0;
+    result_exp = -sexp_t'(COEF_FRAC);
+    unique case (side3_q.func)
+      SFU_RCP: begin
+        table_select = TABLE_RCP;
+        table_index = s3_mant_q[FRAC_W-1-:8];
+        offset = {s3_mant_q[FRAC_W-9:0], 7'd0};
+        result_sign = side3_q.sign;
+        result_exp = -sexp_t'(COEF_FRAC) - s3_exp_q;
+      end
+      SFU_RSQ: begin
+        table_select = TABLE_RSQRT;
+        table_index = {s3_exp_q[0], s3_mant_q[FRAC_W-1-:7]};
+        offset = {s3_mant_q[FRAC_W-8:0], 6'd0};
+        result_exp = -sexp_t'(COEF_FRAC) - ((s3_exp_q - sexp_t'(s3_exp_q[0])) >>> 1);
+      end
+      SFU_EXP2: begin
+        table_select = TABLE_EXP2;
+        table_index = {1'b0, s3_exp2_q[TURN_W-1-:7]};
+        offset = s3_exp2_q[TURN_W-8-:DX_W];
+        result_exp = -sexp_t'(COEF_FRAC) + sexp_t'($signed(s3_exp2_q[FIX_W:TURN_W]));
+      end
+      SFU_LOG2: begin
+        table_select = TABLE_LOG2;
+        table_index = s3_mant_q[FRAC_W-1-:8];
+        offset = {s3_mant_q[FRAC_W-9:0], 7'd0};
+        result_exp = -sexp_t'(LOG_FRAC);
+      end
+      default: begin
+        table_select = TABLE_SIN;
+        table_index = {1'b0, reflected[QUADRANT_W-1-:7]};
+        offset = reflected[QUADRANT_W-8-:DX_W];
+        result_sign = s3_turns_q[TURN_W-1];
+      end
+    endcase
+  end
+
+  side_t side4_q;
+  logic [2:0] s4_select_q;
+  logic [7:0] s4_index_q;
+  logic [DX_W-1:0] s4_offset_q;
+  logic s4_peak_q;
+  sexp_t s4_result_exp_q;
+  logic s4_result_sign_q;
+  logic signed [LOG_T_W-1:0] s4_log_t_q;
+  sexp_t s4_log_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side4_q <= side3_q;
+      s4_select_q <= table_select;
+      s4_index_q <= table_index;
+      s4_offset_q <= offset;
+      s4_peak_q <= peak && (side3_q.func inside {SFU_SIN, SFU_COS});
+      s4_result_exp_q <= result_exp;
+      s4_result_sign_q <= result_sign;
+      s4_log_t_q <= s3_log_t_q;
+      s4_log_exp_q <= s3_exp_q + sexp_t'(s3_mant_q[FRAC_W-1]);
+    end
+  end
+
+  // STAGE 5: COEFFICIENT LOOKUP, OFFSET SQUARED
+  logic [C0_W-1:0] coef0;
+  logic [C1_W-1:0] coef1;
+  logic [C2_W-1:0] coef2;
+
+  sct_sfu_table u_table (
+      .select_i(s4_select_q),
+      .index_i (s4_index_q),
+      .c0_o    (coef0),
+      .c1_o    (coef1),
+      .c2_o    (coef2)
+  );
+
+  side_t side5_q;
+  logic signed [C0_W-1:0] s5_c0_q;
+  logic signed [C1_W-1:0] s5_c1_q;
+  logic signed [C2_W-1:0] s5_c2_q;
+  logic [DX_W-1:0] s5_offset_q;
+  logic [2*DQ_W-1:0] s5_square_q;
+  logic s5_peak_q;
+  sexp_t s5_result_exp_q;
+  logic s5_result_sign_q;
+  logic signed [LOG_T_W-1:0] s5_log_t_q;
+  sexp_t s5_log_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side5_q <= side4_q;
+      s5_c0_q <= coef0;
+      s5_c1_q <= coef1;
+      s5_c2_q <= coef2;
+      s5_offset_q <= s4_offset_q;
+      s5_square_q <= s4_offset_q[DX_W-1-:DQ_W] * s4_offset_q[DX_W-1-:DQ_W];
+      s5_peak_q <= s4_peak_q;
+      s5_result_exp_q <= s4_result_exp_q;
+      s5_result_sign_q <= s4_result_sign_q;
+      s5_log_t_q <= s4_log_t_q;
+      s5_log_exp_q <= s4_log_exp_q;
+    end
+  end
+
+  // STAGE 6: LINEAR AND QUADRATIC TERMS
+  side_t side6_q;
+  logic signed [C0_W-1:0] s6_c0_q;
+  logic signed [C1_W+DX_W:0] s6_linear_q;
+  logic signed [C2_W+2*DQ_W:0] s6_quadratic_q;
+  logic s6_peak_q;
+  sexp_t s6_result_exp_q;
+  logic s6_result_sign_q;
+  logic signed [LOG_T_W-1:0] s6_log_t_q;
+  sexp_t s6_log_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side6_q <= side5_q;
+      s6_c0_q <= s5_c0_q;
+      s6_linear_q <= s5_c1_q * $signed({1'b0, s5_offset_q});
+      s6_quadratic_q <= s5_c2_q * $signed({1'b0, s5_square_q});
+      s6_peak_q <= s5_peak_q;
+      s6_result_exp_q <= s5_result_exp_q;
+      s6_result_sign_q <= s5_result_sign_q;
+      s6_log_t_q <= s5_log_t_q;
+      s6_log_exp_q <= s5_log_exp_q;
+    end
+  end
+
+  // STAGE 7: POLYNOMIAL SUM
+  logic signed [C0_W-1:0] poly;
+
+  always_comb begin
+    poly = s6_c0_q + C0_W'(s6_linear_q >>> DX_W) + C0_W'(s6_quadratic_q >>> (2 * DQ_W));
+    if (s6_peak_q) poly = C0_W'(1) << COEF_FRAC;
+  end
+
+  side_t side7_q;
+  logic signed [C0_W-1:0] s7_poly_q;
+  sexp_t s7_result_exp_q;
+  logic s7_result_sign_q;
+  logic signed [LOG_T_W-1:0] s7_log_t_q;
+  sexp_t s7_log_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side7_q <= side6_q;
+      s7_poly_q <= poly;
+      s7_result_exp_q <= s6_result_exp_q;
+      s7_result_sign_q <= s6_result_sign_q;
+      s7_log_t_q <= s6_log_t_q;
+      s7_log_exp_q <= s6_log_exp_q;
+    end
+  end
+
+  // STAGE 8: LOG2 PRODUCT
+  logic signed [LOG_T_W+C0_W-1:0] log_product;
+
+  assign log_product = s7_log_t_q * s7_poly_q;
+
+  side_t side8_q;
+  logic signed [MAG_W-1:0] s8_value_q;
+  sexp_t s8_result_exp_q;
+  logic s8_result_sign_q;
+  sexp_t s8_log_exp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side8_q <= side7_q;
+      if (side7_q.func == SFU_LOG2) s8_value_q <= MAG_W'(log_product);
+      else s8_value_q <= MAG_W'(s7_poly_q);
+      s8_result_exp_q <= s7_result_exp_q;
+      s8_result_sign_q <= s7_result_sign_q;
+      s8_log_exp_q <= s7_log_exp_q;
+    end
+  end
+
+  // STAGE 9: LOG2 EXPONENT ADDED
+  side_t side9_q;
+  logic signed [MAG_W-1:0] s9_value_q;
+  sexp_t s9_result_exp_q;
+  logic s9_result_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side9_q <= side8_q;
+      if (side8_q.func == SFU_LOG2) s9_value_q <= s8_value_q + (MAG_W'(s8_log_exp_q) << LOG_FRAC);
+      else s9_value_q <= s8_value_q;
+      s9_result_exp_q  <= s8_result_exp_q;
+      s9_result_sign_q <= s8_result_sign_q;
+    end
+  end
+
+  // STAGE 10: MAGNITUDE
+  side_t side10_q;
+  logic [MAG_W-1:0] s10_magnitude_q;
+  sexp_t s10_result_exp_q;
+  logic s10_result_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side10_q <= side9_q;
+      s10_magnitude_q <= s9_value_q[MAG_W-1] ? MAG_W'(-s9_value_q) : MAG_W'(s9_value_q);
+      s10_result_exp_q <= s9_result_exp_q;
+      s10_result_sign_q <= (side9_q.func == SFU_LOG2) ? s9_value_q[MAG_W-1] : s9_result_sign_q;
+    end
+  end
+
+  // STAGE 11: NORMALIZE
+  logic [LZC_W-1:0] mag_zeros;
+  logic [MAG_W-1:0] mag_shifted;
+
+  assign mag_zeros   = lead_zeros64(s10_magnitude_q);
+  assign mag_shifted = s10_magnitude_q << mag_zeros;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the special result is still needed here.
+  side_t side11_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SIG_W-1:0] s11_sig_q;
+  logic s11_sticky_q;
+  logic s11_zero_q;
+  sexp_t s11_exp_q;
+  logic s11_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side11_q <= side10_q;
+      s11_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
+      s11_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
+      s11_zero_q <= s10_magnitude_q == '0;
+      s11_exp_q <= s10_result_exp_q + sexp_t'(MAG_W - 1) - sexp_t'(mag_zeros);
+      s11_sign_q <= s10_result_sign_q;
+    end
+  end
+
+  // STAGE 12: ROUND TO NEAREST EVEN
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The approximate functions raise no flags.
+  logic [36:0] packed_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_t final_result;
+
+  always_comb begin
+    packed_result = round_pack(s11_sign_q, s11_exp_q, s11_sig_q, s11_sticky_q, RM_RNE);
+    if (side11_q.special_valid) final_result = side11_q.special;
+    else if (s11_zero_q) final_result = {s11_sign_q, 31'd0};
+    else final_result = packed_result[31:0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) result_o <= final_result;
+  end
+
+endmodule

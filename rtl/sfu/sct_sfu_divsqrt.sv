@@ -1,0 +1,217 @@
+// Radix-4 divide and square root unit, two restoring radix-2 steps per cycle.
+module sct_sfu_divsqrt
+  import sct_pkg::*;
+  import sct_fp_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        start_i,
+    input  logic        sqrt_i,
+    input  logic  [2:0] rm_i,
+    input  word_t       a_i,
+    input  word_t       b_i,
+    output logic        idle_o,
+    output logic        done_o,
+    input  logic        ack_i,
+    output word_t       result_o,
+    output logic  [4:0] flags_o
+);
+
+  localparam int unsigned ROOT_W = 26;  // integer bit, 23 fraction bits, guard and one more
+  localparam int unsigned REM_W = 30;
+  localparam int unsigned RADICAND_W = 2 * ROOT_W;
+  localparam int unsigned STEPS_PER_CYCLE = 2;
+  localparam int unsigned CYCLES = ROOT_W / STEPS_PER_CYCLE;
+  localparam int unsigned COUNT_W = $clog2(CYCLES + 1);
+  localparam int unsigned SEXP_W = 12;
+
+  typedef logic signed [SEXP_W-1:0] sexp_t;
+
+  typedef enum logic [1:0] {
+    STATE_IDLE,
+    STATE_NORM,
+    STATE_ITER,
+    STATE_DONE
+  } state_e;
+
+  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
+    logic [4:0] count;
+    logic found;
+    count = 5'(MANT_W);
+    found = 1'b0;
+    for (int i = MANT_W - 1; i >= 0; i--) begin
+      if (!found && value[i]) begin
+        count = 5'(MANT_W - 1 - i);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  state_e state_q;
+  logic [COUNT_W-1:0] count_q;
+  logic sqrt_q;
+  logic [2:0] rm_q;
+  logic sign_q;
+  word_t special_q;
+  logic special_valid_q;
+  logic [4:0] special_flags_q;
+  logic [MANT_W-1:0] mant_a_q;
+  logic [MANT_W-1:0] mant_b_q;
+  sexp_t exp_a_q;
+  sexp_t exp_b_q;
+  sexp_t exp_q;
+  logic [REM_W-1:0] rem_q;
+  logic [ROOT_W-1:0] root_q;
+  logic [RADICAND_W-1:0] radicand_q;
+
+  // SPECIAL OPERANDS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Normal and subnormal operands take the same path.
+  fp_class_t class_a;
+  fp_class_t class_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic nan_a;
+  logic nan_b;
+  word_t special;
+  logic special_valid;
+  logic [4:0] special_flags;
+
+  always_comb begin
+    class_a = classify(a_i);
+    class_b = classify(b_i);
+    nan_a = class_a.snan || class_a.qnan;
+    nan_b = class_b.snan || class_b.qnan;
+    special = CANONICAL_NAN;
+    special_valid = 1'b1;
+    special_flags = '0;
+    if (sqrt_i) begin
+      special_flags[FLAG_NV] = class_a.snan || (a_i[31] && !nan_a && !class_a.zero);
+      if (nan_a || special_flags[FLAG_NV]) special = CANONICAL_NAN;
+      else if (class_a.zero || class_a.infinity) special = a_i;
+      else special_valid = 1'b0;
+    end else begin
+      special_flags[FLAG_NV] = class_a.snan || class_b.snan || (class_a.zero && class_b.zero) ||
+          (class_a.infinity && class_b.infinity);
+      special_flags[FLAG_DZ] = class_b.zero && !class_a.zero && !class_a.infinity && !nan_a;
+      if (nan_a || nan_b || special_flags[FLAG_NV]) special = CANONICAL_NAN;
+      else if (class_a.infinity || class_b.zero) special = {a_i[31] ^ b_i[31], INF_BITS[30:0]};
+      else if (class_a.zero || class_b.infinity) special = {a_i[31] ^ b_i[31], 31'd0};
+      else special_valid = 1'b0;
+    end
+  end
+
+  // ONE RESTORING STEP
+  // Division compares the partial remainder with the divisor and doubles it.
+  // Square root brings down two radicand bits and compares with 4q + 1.
+  typedef struct packed {
+    logic [REM_W-1:0]      rem;
+    logic [ROOT_W-1:0]     root;
+    logic [RADICAND_W-1:0] radicand;
+  } step_t;
+
+  function automatic step_t recur(input step_t in, input logic is_sqrt,
+                                  input logic [MANT_W-1:0] divisor);
+    step_t out;
+    logic [REM_W-1:0] partial;
+    logic [REM_W-1:0] trial;
+    logic [REM_W:0] diff;
+    if (is_sqrt) begin
+      partial = {in.rem[REM_W-3:0], in.radicand[RADICAND_W-1-:2]};
+      trial   = REM_W'({in.root, 2'b01});
+    end else begin
+      partial = in.rem;
+      trial   = REM_W'(divisor);
+    end
+    diff = {1'b0, partial} - {1'b0, trial};
+    out.radicand = in.radicand << 2;
+    out.root = {in.root[ROOT_W-2:0], !diff[REM_W]};
+    if (is_sqrt) out.rem = diff[REM_W] ? partial : diff[REM_W-1:0];
+    else out.rem = (diff[REM_W] ? partial : diff[REM_W-1:0]) << 1;
+    return out;
+  endfunction
+
+  step_t step_in;
+  step_t step_mid;
+  step_t step_out;
+
+  assign step_in  = '{rem: rem_q, root: root_q, radicand: radicand_q};
+  assign step_mid = recur(step_in, sqrt_q, mant_b_q);
+  assign step_out = recur(step_mid, sqrt_q, mant_b_q);
+
+  // SETUP
+  logic [4:0] zeros_a;
+  logic [4:0] zeros_b;
+  logic divisor_larger;
+  logic exp_odd;
+
+  assign zeros_a = lead_zeros24(mantissa(a_i));
+  assign zeros_b = lead_zeros24(mantissa(b_i));
+  assign divisor_larger = mant_a_q < mant_b_q;
+  assign exp_odd = exp_a_q[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= STATE_IDLE;
+      count_q <= '0;
+    end else begin
+      unique case (state_q)
+        STATE_IDLE: if (start_i) state_q <= STATE_NORM;
+        STATE_NORM: begin
+          state_q <= STATE_ITER;
+          count_q <= COUNT_W'(CYCLES - 1);
+        end
+        STATE_ITER: begin
+          count_q <= count_q - 1'b1;
+          if (count_q == '0) state_q <= STATE_DONE;
+        end
+        STATE_DONE: if (ack_i) state_q <= STATE_IDLE;
+        default: state_q <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == STATE_IDLE && start_i) begin
+      sqrt_q <= sqrt_i;
+      rm_q <= rm_i;
+      sign_q <= sqrt_i ? a_i[31] : (a_i[31] ^ b_i[31]);
+      special_q <= special;
+      special_valid_q <= special_valid;
+      special_flags_q <= special_flags;
+      mant_a_q <= mantissa(a_i) << zeros_a;
+      mant_b_q <= mantissa(b_i) << zeros_b;
+      exp_a_q <= sexp_t'(exponent(a_i)) - sexp_t'(BIAS) - sexp_t'(zeros_a);
+      exp_b_q <= sexp_t'(exponent(b_i)) - sexp_t'(BIAS) - sexp_t'(zeros_b);
+    end
+    if (state_q == STATE_NORM) begin
+      root_q <= '0;
+      if (sqrt_q) begin
+        rem_q <= '0;
+        radicand_q <= RADICAND_W'(mant_a_q) << (ROOT_W + 1 + 32'(exp_odd));
+        exp_q <= (exp_a_q - sexp_t'(exp_odd)) >>> 1;
+      end else begin
+        rem_q <= divisor_larger ? REM_W'({mant_a_q, 1'b0}) : REM_W'(mant_a_q);
+        radicand_q <= '0;
+        exp_q <= exp_a_q - exp_b_q - sexp_t'(divisor_larger);
+      end
+    end
+    if (state_q == STATE_ITER) begin
+      rem_q <= step_out.rem;
+      root_q <= step_out.root;
+      radicand_q <= step_out.radicand;
+    end
+  end
+
+  // ROUNDING
+  logic [36:0] packed_result;
+
+  assign packed_result = round_pack(
+      sign_q, exp_q, {root_q, (SIG_W - ROOT_W)'(0)}, rem_q != '0, rm_q
+  );
+  assign idle_o = state_q == STATE_IDLE;
+  assign done_o = state_q == STATE_DONE;
+  assign result_o = special_valid_q ? special_q : packed_result[31:0];
+  assign flags_o = special_valid_q ? special_flags_q : packed_result[36:32];
+
+endmodule
