@@ -1,0 +1,1301 @@
+// Scheduler testbench: a reference model of the issue rules predicts every issue, trap and pop.
+module tb_sched;
+
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+
+  localparam int unsigned WARPS = WARPS_PER_PARTITION;
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned REGS = 64;
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned STARVE_LIMIT = 32;
+  localparam int unsigned SFU_CU_CAP = 2;
+  localparam int unsigned LSU_CU_CAP = 3;
+  localparam int unsigned INFLIGHT_MAX = 127;
+  localparam int unsigned PROG_MAX = 512;
+  localparam int unsigned RETIRE_SLOTS = 1024;
+  localparam int unsigned SEQ_HISTORY = 4;
+  localparam int unsigned PHASE_TIMEOUT = 100000;
+
+  localparam int KIND_NONE = 0;
+  localparam int KIND_NEW = 1;
+  localparam int KIND_REPLAY = 2;
+  localparam int KIND_TRAP = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT
+  sct_warp_ctl_if warp_ctl ();
+  sct_ibuf_if ibuf ();
+  sct_issue_if issue ();
+  sct_retire_if retire ();
+  sct_lsu_evt_if lsu_evt ();
+  sct_trap_if trap ();
+  sct_ctrl_if ctrl ();
+  sct_perf_part_if perf ();
+  logic [WARPS-1:0] warp_idle;
+
+  sct_sched #(
+      .PARTITION(0)
+  ) u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .warp_ctl   (warp_ctl),
+      .ibuf       (ibuf),
+      .issue      (issue),
+      .retire     (retire),
+      .lsu_evt    (lsu_evt),
+      .trap       (trap),
+      .ctrl       (ctrl),
+      .perf       (perf),
+      .warp_idle_o(warp_idle)
+  );
+
+  // RANDOM NUMBERS
+  logic [31:0] rnd_state;
+
+  function automatic int unsigned rnd(input int unsigned range);
+    rnd_state = rnd_state ^ (rnd_state << 13);
+    rnd_state = rnd_state ^ (rnd_state >> 17);
+    rnd_state = rnd_state ^ (rnd_state << 5);
+    return (range == 0) ? 0 : (rnd_state % range);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // KNOBS
+  int unsigned knob_collect_max;
+  int unsigned knob_latency_max;
+  int unsigned knob_lsu_delay_max;
+  int unsigned knob_refuse_pct;
+  int unsigned knob_stale_pct;
+  int unsigned knob_wake_pct;
+  int unsigned knob_bubble_pct;
+  int unsigned knob_retire_width;
+  bit knob_auto_wake;
+  bit knob_fence_accept;
+  int knob_csr_fcsr;  // value a CSR instruction writes, or -1 for random
+  bit launched[WARPS];
+  logic [5:0] forced_wake[NUM_WAIT_RES];
+  int force_refuse[WARPS];  // -1 none, 0 current sequence, 1 stale sequence
+  wait_res_e force_res[WARPS];
+  bit hold_lsu[WARPS];  // keep the warp's memory instruction in the LSU
+
+  // PROGRAMS
+  ibuf_entry_t prog[WARPS][PROG_MAX];
+  int prog_len[WARPS];
+  int prog_pos[WARPS];
+
+  // FUNCTIONS
+  function automatic reg_t r_int(input int n);
+    reg_t r;
+    r.fp  = 1'b0;
+    r.num = 5'(n);
+    return r;
+  endfunction
+
+  function automatic reg_t r_fp(input int n);
+    reg_t r;
+    r.fp  = 1'b1;
+    r.num = 5'(n);
+    return r;
+  endfunction
+
+  function automatic logic [5:0] index_of(input reg_t r);
+    return {r.fp, r.num};
+  endfunction
+
+  function automatic bit is_x0(input reg_t r);
+    return !r.fp && (r.num == 0);
+  endfunction
+
+  function automatic bit writes(input uop_t u);
+    return u.rd_we && !is_x0(u.rd);
+  endfunction
+
+  function automatic logic [REGS-1:0] reads(input uop_t u);
+    logic [REGS-1:0] m = '0;
+    if (u.rs1_re && !is_x0(u.rs1)) m[index_of(u.rs1)] = 1'b1;
+    if (u.rs2_re && !is_x0(u.rs2)) m[index_of(u.rs2)] = 1'b1;
+    if (u.rs3_re && !is_x0(u.rs3)) m[index_of(u.rs3)] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic retire_class_e class_of(input uop_t u);
+    if (u.pipe != PIPE_LSU) return RETIRE_OTHER;
+    if (u.mem.kind == MEM_LOAD) return RETIRE_LOAD;
+    if (u.mem.kind == MEM_STORE) return RETIRE_STORE;
+    if (u.mem.kind == MEM_FENCE) return RETIRE_OTHER;
+    return RETIRE_ATOMIC;
+  endfunction
+
+  function automatic uop_t base_uop(input pipe_e pipe, input logic [5:0] func);
+    uop_t u = '0;
+    u.pipe = pipe;
+    u.func = 6'(func);
+    u.trap = CAUSE_NONE;
+    return u;
+  endfunction
+
+  function automatic uop_t with_regs(input uop_t u_in, input reg_t rd, input bit rd_we,
+                                     input reg_t rs1, input bit rs1_re, input reg_t rs2,
+                                     input bit rs2_re);
+    uop_t u = u_in;
+    u.rd = rd;
+    u.rd_we = rd_we;
+    u.rs1 = rs1;
+    u.rs1_re = rs1_re;
+    u.rs2 = rs2;
+    u.rs2_re = rs2_re;
+    return u;
+  endfunction
+
+  function automatic uop_t mem_uop(input mem_kind_e kind, input bit shared, input reg_t rd,
+                                   input reg_t addr, input reg_t data);
+    uop_t u = base_uop(PIPE_LSU, 0);
+    u.mem.kind = kind;
+    u.mem.shared = shared;
+    u.mem.size = SIZE_WORD;
+    u.rs1 = addr;
+    u.rs1_re = 1'b1;
+    if (kind == MEM_STORE || kind == MEM_AMO || kind == MEM_SC) begin
+      u.rs2 = data;
+      u.rs2_re = 1'b1;
+    end
+    if (kind != MEM_STORE) begin
+      u.rd = rd;
+      u.rd_we = 1'b1;
+    end
+    if (kind == MEM_FENCE) begin
+      u = base_uop(PIPE_LSU, 0);
+      u.mem.kind = MEM_FENCE;
+      u.serial = 1'b1;
+    end
+    return u;
+  endfunction
+
+  task automatic append(input int w, input uop_t u, input lane_mask_t mask);
+    prog[w][prog_len[w]].uop  = u;
+    prog[w][prog_len[w]].pc   = 32'h1000 + 32'(prog_len[w] * 4) + 32'(w << 16);
+    prog[w][prog_len[w]].mask = mask;
+    prog_len[w]++;
+  endtask
+
+  function automatic reg_t rand_reg();
+    if (chance(70)) return r_int(1 + rnd(6));
+    return r_fp(rnd(4));
+  endfunction
+
+  function automatic uop_t random_uop();
+    int unsigned pick = rnd(100);
+    uop_t u;
+    if (pick < 30) begin
+      u = with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, rand_reg(),
+                    chance(60));
+    end else if (pick < 50) begin
+      u = with_regs(base_uop(PIPE_FMA, FMA_FMADD), r_fp(rnd(4)), 1'b1, rand_reg(), 1'b1, rand_reg(),
+                    1'b1);
+      u.rs3 = rand_reg();
+      u.rs3_re = chance(50);
+      u.rm = chance(20) ? 3'b111 : 3'(rnd(5));
+    end else if (pick < 60) begin
+      u = with_regs(
+          base_uop(
+              PIPE_SFU, chance(50) ? SFU_FDIV : SFU_RCP
+          ),
+          r_fp(
+              rnd(4)
+          ),
+          1'b1,
+          rand_reg(),
+          1'b1,
+          rand_reg(),
+          chance(
+              50)
+      );
+      u.rm = 3'b111;
+    end else if (pick < 74) begin
+      u = mem_uop(MEM_LOAD, chance(30), rand_reg(), rand_reg(), rand_reg());
+    end else if (pick < 86) begin
+      u = mem_uop(MEM_STORE, chance(30), rand_reg(), rand_reg(), rand_reg());
+    end else if (pick < 92) begin
+      u = mem_uop(
+          chance(
+              70
+          ) ? MEM_AMO : (chance(
+              50
+          ) ? MEM_LR : MEM_SC),
+          chance(
+              30
+          ),
+          rand_reg(),
+          rand_reg(),
+          rand_reg()
+      );
+    end else if (pick < 94) begin
+      u = mem_uop(MEM_FENCE, 1'b0, rand_reg(), rand_reg(), rand_reg());
+    end else if (pick < 96) begin
+      u = with_regs(base_uop(PIPE_ALU, ALU_CSRRW), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, r_int(0),
+                    1'b0);
+      u.serial = 1'b1;
+      u.imm = 32'(CSR_FCSR);
+    end else if (pick < 97) begin
+      u = base_uop(PIPE_ALU, ALU_BAR_SYNC);
+      u.ctrl = 1'b1;
+    end else begin
+      u = with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(0), 1'b1, rand_reg(), 1'b1, r_int(0), 1'b0);
+    end
+    return u;
+  endfunction
+
+  function automatic lane_mask_t rand_mask();
+    lane_mask_t m;
+    m = {16'(rnd(32'h1_0000)), 16'(rnd(32'h1_0000))} | 32'h1;
+    return chance(50) ? '1 : m;
+  endfunction
+
+  // REFERENCE MODEL STATE
+  logic       [REGS-1:0] m_pending         [       WARPS];
+  int                    m_inflight        [       WARPS];
+  int                    m_loads           [       WARPS];
+  int                    m_stores          [       WARPS];
+  int                    m_atomics         [       WARPS];
+  bit                    m_mem_pending     [       WARPS];
+  uop_t                  m_mem_uop         [       WARPS];
+  word_t                 m_mem_pc          [       WARPS];
+  bit                    m_serial          [       WARPS];
+  bit                    m_trapped         [       WARPS];
+  logic       [     7:0] m_fcsr            [       WARPS];
+  int                    m_starve          [       WARPS];
+  longint                m_launch_stamp    [       WARPS];
+  bit                    m_cu_busy         [      NUM_CU];
+  pipe_e                 m_cu_pipe         [      NUM_CU];
+  int                    m_cu_warp         [      NUM_CU];
+  logic       [REGS-1:0] m_cu_reads        [      NUM_CU];
+  int                    m_last_warp;
+  bit                    m_rq_valid        [       WARPS];
+  bit                    m_rq_woken        [       WARPS];
+  wait_res_e             m_rq_res          [       WARPS];
+  lane_mask_t            m_rq_mask         [       WARPS];
+  longint                m_rq_stamp        [       WARPS];
+  logic       [     7:0] m_sum             [NUM_WAIT_RES];
+  longint                stamp;
+
+  // Expected decision of the previous cycle
+  int                    exp_kind;
+  int                    exp_warp;
+  int                    exp_cu;
+  uop_t                  exp_uop;
+  word_t                 exp_pc;
+  lane_mask_t            exp_mask;
+  logic       [     7:0] exp_fcsr;
+  cause_e                exp_cause;
+
+  // Statistics
+  int                    stat_issue;
+  int                    stat_replay;
+  int                    stat_trap;
+  int                    stat_block_raw;
+  int                    stat_block_war;
+  int                    stat_block_mem;
+  int                    stat_block_cap;
+  int                    stat_block_serial;
+  int                    stat_block_full;
+  int                    stat_wake_at_once;
+  int                    stat_starve_pick;
+  int                    stat_drop;
+  int                    errors;
+  int                    issue_log_warp    [           $];
+  int                    issue_log_cycle   [           $];
+  int                    trap_log_warp     [           $];
+  int                    replay_count      [       WARPS];
+  int                    drop_count        [       WARPS];
+  longint                cycle;
+
+  // ENVIRONMENT STATE
+  bit                    e_cu_valid        [      NUM_CU];
+  int                    e_cu_timer        [      NUM_CU];
+  int                    e_cu_warp         [      NUM_CU];
+  uop_t                  e_cu_uop          [      NUM_CU];
+  lane_mask_t            e_cu_mask         [      NUM_CU];
+  bit                    e_lsu_valid       [       WARPS];
+  int                    e_lsu_timer       [       WARPS];
+  uop_t                  e_lsu_uop         [       WARPS];
+  lane_mask_t            e_lsu_mask        [       WARPS];
+  bit                    e_ret_valid       [RETIRE_SLOTS];
+  longint                e_ret_time        [RETIRE_SLOTS];
+  int                    e_ret_warp        [RETIRE_SLOTS];
+  uop_t                  e_ret_uop         [RETIRE_SLOTS];
+  logic       [     7:0] e_ret_fcsr        [RETIRE_SLOTS];
+  logic       [     4:0] e_ret_flags       [RETIRE_SLOTS];
+  logic       [     7:0] e_sum_history     [ SEQ_HISTORY] [NUM_WAIT_RES];
+
+  // MODEL: DECISION
+  function automatic bit head_traps(input int w, input uop_t u);
+    bit frm_bad = (m_fcsr[w][7:5] > 3'd4) && (u.rm == 3'b111) &&
+        ((u.pipe == PIPE_FMA) || ((u.pipe == PIPE_SFU) &&
+                                  ((u.func == 6'(SFU_FDIV)) || (u.func == 6'(SFU_FSQRT)))));
+    return (u.trap != CAUSE_NONE) || frm_bad || (u.pipe > PIPE_LSU);
+  endfunction
+
+  function automatic int cus_of(input pipe_e pipe);
+    int n = 0;
+    for (int c = 0; c < NUM_CU; c++) if (m_cu_busy[c] && (m_cu_pipe[c] == pipe)) n++;
+    return n;
+  endfunction
+
+  function automatic int free_cu();
+    for (int c = 0; c < NUM_CU; c++) if (!m_cu_busy[c]) return c;
+    return -1;
+  endfunction
+
+  function automatic bit cu_allows(input pipe_e pipe);
+    if (free_cu() < 0) return 0;
+    if (pipe == PIPE_SFU && cus_of(PIPE_SFU) >= SFU_CU_CAP) return 0;
+    if (pipe == PIPE_LSU && cus_of(PIPE_LSU) >= LSU_CU_CAP) return 0;
+    return 1;
+  endfunction
+
+  // Hazard rules of one head, ignoring collector units. Counts the first rule that blocks.
+  function automatic bit ready_ignoring_cu(input int w, input bit count);
+    uop_t u = ibuf.head[w].uop;
+    logic [REGS-1:0] war_sources = '0;
+    bit wait_empty;
+    if (!ibuf.head_valid[w] || warp_ctl.abort[w] || m_trapped[w]) return 0;
+    if (warp_ctl.init_valid && (int'(warp_ctl.init_warp) == w)) return 0;
+    if (head_traps(w, u)) return m_inflight[w] == 0;
+    if ((reads(u) & m_pending[w]) != '0 || (writes(u) && m_pending[w][index_of(u.rd)])) begin
+      if (count) stat_block_raw++;
+      return 0;
+    end
+    if (writes(u) && $countones(m_pending[w]) >= SB_ENTRIES) begin
+      if (count) stat_block_full++;
+      return 0;
+    end
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (m_cu_busy[c] && m_cu_warp[c] == w) war_sources |= m_cu_reads[c];
+    end
+    if (m_mem_pending[w]) war_sources |= reads(m_mem_uop[w]);
+    if (writes(u) && war_sources[index_of(u.rd)]) begin
+      if (count) stat_block_war++;
+      return 0;
+    end
+    if (u.pipe == PIPE_LSU) begin
+      if (m_mem_pending[w] || m_rq_valid[w] ||
+          (!u.mem.shared && (u.mem.kind inside {MEM_LOAD, MEM_STORE}) && m_atomics[w] != 0) ||
+          ((class_of(
+              u
+          ) == RETIRE_ATOMIC) && (m_loads[w] != 0 || m_stores[w] != 0))) begin
+        if (count) stat_block_mem++;
+        return 0;
+      end
+    end
+    wait_empty = u.serial || (u.pipe == PIPE_ALU && u.func == 6'(ALU_BAR_SYNC));
+    if (m_serial[w] || (wait_empty && m_inflight[w] != 0)) begin
+      if (count) stat_block_serial++;
+      return 0;
+    end
+    if (m_inflight[w] >= INFLIGHT_MAX) return 0;
+    return 1;
+  endfunction
+
+  function automatic int oldest_of(input bit set[WARPS]);
+    int best = -1;
+    for (int w = 0; w < WARPS; w++) begin
+      if (set[w] && (best < 0 || m_launch_stamp[w] < m_launch_stamp[best])) best = w;
+    end
+    return best;
+  endfunction
+
+  bit d_eligible [WARPS];
+  bit d_candidate[WARPS];
+  int d_kind;
+  int d_warp;
+
+  task automatic model_decide();
+    bit starving[WARPS];
+    bit any_starving = 0;
+    bit any_candidate = 0;
+    int replay_warp = -1;
+    for (int w = 0; w < WARPS; w++) begin
+      d_eligible[w] = ready_ignoring_cu(w, 1'b1);
+      d_candidate[w] = d_eligible[w] &&
+          (head_traps(w, ibuf.head[w].uop) || cu_allows(ibuf.head[w].uop.pipe));
+      if (d_eligible[w] && !d_candidate[w]) stat_block_cap++;
+      starving[w] = d_candidate[w] && (m_starve[w] >= STARVE_LIMIT);
+      any_starving |= starving[w];
+      any_candidate |= d_candidate[w];
+    end
+    if (cu_allows(PIPE_LSU)) begin
+      for (int w = 0; w < WARPS; w++) begin
+        if (m_rq_valid[w] && m_rq_woken[w] && !warp_ctl.abort[w] &&
+            !(warp_ctl.init_valid && int'(warp_ctl.init_warp) == w) &&
+            (replay_warp < 0 || m_rq_stamp[w] < m_rq_stamp[replay_warp]))
+          replay_warp = w;
+      end
+    end
+    d_kind = KIND_NONE;
+    d_warp = 0;
+    if (any_starving) begin
+      d_kind = KIND_NEW;
+      d_warp = oldest_of(starving);
+      stat_starve_pick++;
+    end else if (replay_warp >= 0) begin
+      d_kind = KIND_REPLAY;
+      d_warp = replay_warp;
+    end else if (any_candidate) begin
+      d_kind = KIND_NEW;
+      if (ctrl.sched_mode) begin
+        d_warp = -1;
+        for (int i = 1; i <= WARPS; i++) begin
+          int w = (m_last_warp + i) % WARPS;
+          if (d_warp < 0 && d_candidate[w]) d_warp = w;
+        end
+      end else if (d_candidate[m_last_warp]) begin
+        d_warp = m_last_warp;
+      end else begin
+        d_warp = oldest_of(d_candidate);
+      end
+    end
+    if (d_kind == KIND_NEW && head_traps(d_warp, ibuf.head[d_warp].uop)) d_kind = KIND_TRAP;
+  endtask
+
+  // MODEL: STATE UPDATE
+  task automatic retire_into_model(input int w, input retire_class_e rclass, input bit wr,
+                                   input reg_t rd);
+    if (m_inflight[w] <= 0) begin
+      $error("model: retirement for warp %0d with nothing in flight", w);
+      errors++;
+    end
+    m_inflight[w]--;
+    if (rclass == RETIRE_LOAD) m_loads[w]--;
+    if (rclass == RETIRE_STORE) m_stores[w]--;
+    if (rclass == RETIRE_ATOMIC) m_atomics[w]--;
+    if (wr) m_pending[w][index_of(rd)] = 1'b0;
+  endtask
+
+  task automatic reset_warp_model(input int w);
+    m_pending[w] = '0;
+    m_inflight[w] = 0;
+    m_loads[w] = 0;
+    m_stores[w] = 0;
+    m_atomics[w] = 0;
+    m_mem_pending[w] = 0;
+    m_serial[w] = 0;
+    m_trapped[w] = 0;
+    m_fcsr[w] = '0;
+    m_starve[w] = 0;
+    m_rq_valid[w] = 0;
+    m_rq_woken[w] = 0;
+  endtask
+
+  task automatic model_update();
+    int budget[NUM_WAIT_RES];
+    int order[$];
+    bit dropped[WARPS];
+    int cu;
+
+    // Decision effects
+    if (d_kind == KIND_NEW) begin
+      uop_t u = ibuf.head[d_warp].uop;
+      cu = free_cu();
+      m_cu_busy[cu] = 1;
+      m_cu_pipe[cu] = u.pipe;
+      m_cu_warp[cu] = d_warp;
+      m_cu_reads[cu] = reads(u);
+      if (writes(u)) m_pending[d_warp][index_of(u.rd)] = 1'b1;
+      m_inflight[d_warp]++;
+      if (class_of(u) == RETIRE_LOAD) m_loads[d_warp]++;
+      if (class_of(u) == RETIRE_STORE) m_stores[d_warp]++;
+      if (class_of(u) == RETIRE_ATOMIC) m_atomics[d_warp]++;
+      if (u.pipe == PIPE_LSU) begin
+        m_mem_pending[d_warp] = 1;
+        m_mem_uop[d_warp] = u;
+        m_mem_pc[d_warp] = ibuf.head[d_warp].pc;
+      end
+      if (u.serial) m_serial[d_warp] = 1;
+      m_last_warp = d_warp;
+    end else if (d_kind == KIND_REPLAY) begin
+      cu = free_cu();
+      m_cu_busy[cu] = 1;
+      m_cu_pipe[cu] = PIPE_LSU;
+      m_cu_warp[cu] = d_warp;
+      m_cu_reads[cu] = reads(m_mem_uop[d_warp]);
+      m_rq_valid[d_warp] = 0;
+      m_rq_woken[d_warp] = 0;
+    end else if (d_kind == KIND_TRAP) begin
+      m_trapped[d_warp] = 1;
+    end
+
+    // Starvation counts
+    for (int w = 0; w < WARPS; w++) begin
+      if ((d_kind == KIND_NEW || d_kind == KIND_TRAP) && d_warp == w) m_starve[w] = 0;
+      else if (d_eligible[w] && d_kind != KIND_NONE && m_starve[w] < STARVE_LIMIT) m_starve[w]++;
+    end
+
+    // Retirements and fcsr
+    for (int k = 0; k < PORTS; k++) begin
+      if (retire.valid[k]) begin
+        int w = int'(retire.warp[k]);
+        retire_into_model(w, retire.rclass[k], retire.rd_we[k] && !is_x0(retire.rd[k]),
+                          retire.rd[k]);
+        if (retire.fcsr_we[k]) m_fcsr[w] = retire.fcsr[k];
+      end
+    end
+    for (int k = 0; k < PORTS; k++) begin
+      if (retire.valid[k]) m_fcsr[int'(retire.warp[k])][4:0] |= retire.fflags[k];
+    end
+
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (issue.collected[c]) m_cu_busy[c] = 0;
+    end
+
+    // Acceptance, refusal, abort drops and wake-up
+    if (lsu_evt.accept_valid) m_mem_pending[int'(lsu_evt.accept_warp)] = 0;
+    for (int w = 0; w < WARPS; w++) begin
+      dropped[w] = warp_ctl.abort[w] &&
+          (m_rq_valid[w] || (lsu_evt.refuse_valid && int'(lsu_evt.refuse_warp) == w));
+    end
+    for (int r = 0; r < NUM_WAIT_RES; r++) budget[r] = int'(lsu_evt.wake_count[r]);
+    for (int w = 0; w < WARPS; w++) begin
+      if (m_rq_valid[w] && !m_rq_woken[w]) order.push_back(w);
+    end
+    // Oldest waiter first: take the smallest remaining stamp each round.
+    while (order.size() > 0) begin
+      int best = 0;
+      int w;
+      for (int i = 1; i < order.size(); i++) begin
+        if (m_rq_stamp[order[i]] < m_rq_stamp[order[best]]) best = i;
+      end
+      w = order[best];
+      order.delete(best);
+      if (budget[m_rq_res[w]] > 0) begin
+        budget[m_rq_res[w]]--;
+        m_rq_woken[w] = 1;
+      end
+    end
+    if (lsu_evt.refuse_valid) begin
+      int w = int'(lsu_evt.refuse_warp);
+      wait_res_e r = lsu_evt.refuse_res;
+      m_rq_valid[w] = 1;
+      m_rq_res[w]   = r;
+      m_rq_mask[w]  = lsu_evt.refuse_mask;
+      m_rq_stamp[w] = stamp++;
+      m_rq_woken[w] = 0;
+      if (lsu_evt.refuse_seq != m_sum[r]) begin
+        m_rq_woken[w] = 1;
+        stat_wake_at_once++;
+      end else if (budget[r] > 0) begin
+        budget[r]--;
+        m_rq_woken[w] = 1;
+      end
+    end
+    for (int w = 0; w < WARPS; w++) begin
+      if (dropped[w]) begin
+        uop_t u = m_mem_uop[w];
+        m_rq_valid[w] = 0;
+        m_rq_woken[w] = 0;
+        m_mem_pending[w] = 0;
+        retire_into_model(w, class_of(u), writes(u), u.rd);
+        stat_drop++;
+        drop_count[w]++;
+      end
+      if (m_inflight[w] == 0) begin
+        m_mem_pending[w] = 0;
+        m_serial[w] = 0;
+      end
+    end
+    for (int r = 0; r < NUM_WAIT_RES; r++) m_sum[r] += 8'(lsu_evt.wake_count[r]);
+
+    // Launch
+    if (warp_ctl.init_valid) begin
+      int w = int'(warp_ctl.init_warp);
+      reset_warp_model(w);
+      m_launch_stamp[w] = stamp++;
+    end
+  endtask
+
+  // CHECK OF THE PREVIOUS DECISION
+  task automatic check_outputs();
+    bit want_issue = (exp_kind == KIND_NEW || exp_kind == KIND_REPLAY);
+    if (issue.valid !== want_issue) begin
+      $error("cycle %0d: issue.valid %0b, model expects %0b (kind %0d warp %0d)", cycle,
+             issue.valid, want_issue, exp_kind, exp_warp);
+      errors++;
+    end else if (want_issue) begin
+      if (int'(issue.warp) != exp_warp || int'(issue.cu) != exp_cu ||
+          issue.uop !== exp_uop || issue.pc !== exp_pc || issue.mask !== exp_mask ||
+          issue.replay !== (exp_kind == KIND_REPLAY) || issue.fcsr !== exp_fcsr) begin
+        $error(
+            "cycle %0d: issue warp %0d cu %0d pc %h replay %0b, model expects warp %0d cu %0d pc %h replay %0b",
+            cycle, issue.warp, issue.cu, issue.pc, issue.replay, exp_warp, exp_cu, exp_pc,
+            exp_kind == KIND_REPLAY);
+        errors++;
+      end
+    end
+    if (trap.valid !== (exp_kind == KIND_TRAP)) begin
+      $error("cycle %0d: trap.valid %0b, model expects %0b", cycle, trap.valid,
+             exp_kind == KIND_TRAP);
+      errors++;
+    end else if (exp_kind == KIND_TRAP) begin
+      if (int'(trap.warp) != exp_warp || trap.pc !== exp_pc || trap.mask !== exp_mask ||
+          trap.cause !== exp_cause) begin
+        $error("cycle %0d: trap warp %0d pc %h cause %0d, model expects warp %0d pc %h cause %0d",
+               cycle, trap.warp, trap.pc, trap.cause, exp_warp, exp_pc, exp_cause);
+        errors++;
+      end
+    end
+    if (perf.issued !== issue.valid) begin
+      $error("cycle %0d: issued strobe differs from issue.valid", cycle);
+      errors++;
+    end
+  endtask
+
+  task automatic record_expectation();
+    exp_kind = d_kind;
+    exp_warp = d_warp;
+    exp_cu   = free_cu();
+    if (d_kind == KIND_REPLAY) begin
+      exp_uop  = m_mem_uop[d_warp];
+      exp_pc   = m_mem_pc[d_warp];
+      exp_mask = m_rq_mask[d_warp];
+    end else begin
+      exp_uop  = ibuf.head[d_warp].uop;
+      exp_pc   = ibuf.head[d_warp].pc;
+      exp_mask = ibuf.head[d_warp].mask;
+    end
+    exp_fcsr  = m_fcsr[d_warp];
+    exp_cause = (exp_uop.trap != CAUSE_NONE) ? exp_uop.trap : CAUSE_ILLEGAL_INSN;
+  endtask
+
+  // ENVIRONMENT
+  task automatic add_retire(input int w, input uop_t u, input int latency);
+    for (int i = 0; i < RETIRE_SLOTS; i++) begin
+      if (!e_ret_valid[i]) begin
+        e_ret_valid[i] = 1;
+        e_ret_time[i]  = cycle + longint'(latency);
+        e_ret_warp[i]  = w;
+        e_ret_uop[i]   = u;
+        e_ret_flags[i] = (u.pipe == PIPE_FMA || u.pipe == PIPE_SFU) ? 5'(rnd(32)) : 5'd0;
+        e_ret_fcsr[i]  = (knob_csr_fcsr >= 0) ? 8'(knob_csr_fcsr) : {3'(rnd(5)), 5'(rnd(32))};
+        return;
+      end
+    end
+    $fatal(1, "testbench retire table full");
+  endtask
+
+  task automatic env_reset();
+    for (int c = 0; c < NUM_CU; c++) e_cu_valid[c] = 0;
+    for (int w = 0; w < WARPS; w++) e_lsu_valid[w] = 0;
+    for (int i = 0; i < RETIRE_SLOTS; i++) e_ret_valid[i] = 0;
+    for (int h = 0; h < SEQ_HISTORY; h++)
+      for (int r = 0; r < NUM_WAIT_RES; r++) e_sum_history[h][r] = '0;
+  endtask
+
+  task automatic env_step();
+    logic [NUM_CU-1:0] collected = '0;
+    int used = 0;
+    int width;
+    logic [5:0] wake[NUM_WAIT_RES];
+    bit accept_valid = 0;
+    int accept_warp = 0;
+    bit refuse_valid = 0;
+    int refuse_warp = 0;
+    lane_mask_t refuse_mask = '0;
+    wait_res_e refuse_res = WAIT_MSHR;
+    logic [7:0] refuse_seq = '0;
+
+    // Fetch: pops take effect now, the next head shows next cycle.
+    if (ibuf.pop) prog_pos[int'(ibuf.pop_warp)]++;
+    if (warp_ctl.init_valid) launched[int'(warp_ctl.init_warp)] = 1;
+    for (int w = 0; w < WARPS; w++) begin
+      bit show = launched[w] && (prog_pos[w] < prog_len[w]) && !chance(knob_bubble_pct);
+      ibuf.head_valid[w] <= show;
+      ibuf.head[w] <= show ? prog[w][prog_pos[w]] : 'x;
+    end
+
+    // Collector units
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (e_cu_valid[c]) begin
+        if (e_cu_timer[c] > 0) e_cu_timer[c]--;
+        else begin
+          int w = e_cu_warp[c];
+          collected[c]  = 1'b1;
+          e_cu_valid[c] = 0;
+          if (e_cu_uop[c].pipe == PIPE_LSU) begin
+            e_lsu_valid[w] = 1;
+            e_lsu_timer[w] = rnd(knob_lsu_delay_max + 1);
+            e_lsu_uop[w]   = e_cu_uop[c];
+            e_lsu_mask[w]  = e_cu_mask[c];
+          end else begin
+            add_retire(w, e_cu_uop[c], 1 + rnd(knob_latency_max));
+          end
+        end
+      end
+    end
+    if (issue.valid) begin
+      int c = int'(issue.cu);
+      e_cu_valid[c] = 1;
+      e_cu_timer[c] = rnd(knob_collect_max);
+      e_cu_warp[c]  = int'(issue.warp);
+      e_cu_uop[c]   = issue.uop;
+      e_cu_mask[c]  = issue.mask;
+    end
+    issue.collected <= collected;
+
+    // Resource frees and the LSU's own wake sums
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      wake[r] = knob_auto_wake ? (chance(knob_wake_pct) ? 6'(1 + rnd(2)) : 6'd0) : forced_wake[r];
+    end
+
+    // The sequence of a refusal counts every free sent before the cycle it is sent in.
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      e_sum_history[0][r] = e_sum_history[0][r] + 8'(lsu_evt.wake_count[r]);
+    end
+
+    // LSU: one acceptance or refusal a cycle
+    for (int w = 0; w < WARPS; w++) begin
+      if (e_lsu_valid[w] && e_lsu_timer[w] > 0) e_lsu_timer[w]--;
+    end
+    for (int w = 0; w < WARPS; w++) begin
+      if (e_lsu_valid[w] && e_lsu_timer[w] == 0 && !hold_lsu[w] && !accept_valid &&
+          !refuse_valid) begin
+        bit fence = (e_lsu_uop[w].mem.kind == MEM_FENCE);
+        bit refuse = (force_refuse[w] >= 0) || (!fence && chance(knob_refuse_pct));
+        if (refuse) begin
+          int stale = (force_refuse[w] >= 0) ? force_refuse[w] : int'(chance(knob_stale_pct));
+          refuse_valid = 1;
+          refuse_warp  = w;
+          refuse_res   = (force_refuse[w] >= 0) ? force_res[w] : wait_res_e'(rnd(NUM_WAIT_RES));
+          refuse_mask  = e_lsu_mask[w];
+          if ($countones(refuse_mask) > 1 && chance(60))
+            refuse_mask &= ~(refuse_mask & -refuse_mask);
+          refuse_seq = e_sum_history[0][refuse_res];
+          if (stale != 0) refuse_seq = e_sum_history[0][refuse_res] - 8'd1;
+          force_refuse[w] = -1;
+          e_lsu_valid[w]  = 0;
+        end else begin
+          if (!fence || knob_fence_accept) begin
+            accept_valid = 1;
+            accept_warp  = w;
+          end
+          add_retire(w, e_lsu_uop[w], 1 + rnd(knob_latency_max * 2));
+          e_lsu_valid[w] = 0;
+        end
+      end
+    end
+    lsu_evt.accept_valid <= accept_valid;
+    lsu_evt.accept_warp  <= lwarp_id_t'(accept_warp);
+    lsu_evt.refuse_valid <= refuse_valid;
+    lsu_evt.refuse_warp  <= lwarp_id_t'(refuse_warp);
+    lsu_evt.refuse_mask  <= refuse_mask;
+    lsu_evt.refuse_res   <= refuse_res;
+    lsu_evt.refuse_seq   <= refuse_seq;
+    for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= wake[r];
+
+
+    // Retirement ports
+    width = 1 + rnd(knob_retire_width);
+    for (int k = 0; k < PORTS; k++) begin
+      retire.valid[k] <= 1'b0;
+      retire.warp[k] <= 'x;
+      retire.rd[k] <= 'x;
+      retire.rd_we[k] <= 1'bx;
+      retire.rclass[k] <= retire_class_e'('x);
+      retire.fflags[k] <= 'x;
+      retire.fcsr_we[k] <= 1'bx;
+      retire.fcsr[k] <= 'x;
+    end
+    for (int i = 0; i < RETIRE_SLOTS && used < width; i++) begin
+      if (e_ret_valid[i] && e_ret_time[i] <= cycle) begin
+        uop_t u = e_ret_uop[i];
+        int   k = used;
+        retire.valid[k] <= 1'b1;
+        retire.warp[k] <= lwarp_id_t'(e_ret_warp[i]);
+        retire.rd[k] <= u.rd;
+        retire.rd_we[k] <= u.rd_we;
+        retire.rclass[k] <= class_of(u);
+        retire.fflags[k] <= e_ret_flags[i];
+        retire.fcsr_we[k] <= (u.pipe == PIPE_ALU && u.serial);
+        retire.fcsr[k] <= e_ret_fcsr[i];
+        e_ret_valid[i] = 0;
+        used++;
+      end
+    end
+  endtask
+
+  function automatic bit env_empty();
+    for (int c = 0; c < NUM_CU; c++) if (e_cu_valid[c]) return 0;
+    for (int w = 0; w < WARPS; w++) if (e_lsu_valid[w]) return 0;
+    for (int i = 0; i < RETIRE_SLOTS; i++) if (e_ret_valid[i]) return 0;
+    return 1;
+  endfunction
+
+  // CYCLE LOOP
+  // +checker_only leaves the comparison to the bound assertions, to show that they fire alone.
+  bit model_checks;
+  initial model_checks = !$test$plusargs("checker_only");
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_kind = KIND_NONE;
+      env_reset();
+      issue.collected <= '0;
+      lsu_evt.accept_valid <= 1'b0;
+      lsu_evt.refuse_valid <= 1'b0;
+      for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= '0;
+      for (int k = 0; k < PORTS; k++) retire.valid[k] <= 1'b0;
+      for (int w = 0; w < WARPS; w++) ibuf.head_valid[w] <= 1'b0;
+    end else begin
+      cycle++;
+      if (model_checks) check_outputs();
+      model_decide();
+      if (model_checks && (((d_kind == KIND_NEW || d_kind == KIND_TRAP) !== ibuf.pop) ||
+          (ibuf.pop && int'(ibuf.pop_warp) != d_warp))) begin
+        $error("cycle %0d: pop %0b warp %0d, model expects pop %0b warp %0d", cycle, ibuf.pop,
+               ibuf.pop_warp, d_kind == KIND_NEW || d_kind == KIND_TRAP, d_warp);
+        errors++;
+      end
+      record_expectation();
+      if (d_kind == KIND_NEW || d_kind == KIND_REPLAY) begin
+        stat_issue++;
+        issue_log_warp.push_back(d_warp);
+        issue_log_cycle.push_back(int'(cycle));
+      end
+      if (d_kind == KIND_REPLAY) begin
+        stat_replay++;
+        replay_count[d_warp]++;
+      end
+      if (d_kind == KIND_TRAP) begin
+        stat_trap++;
+        trap_log_warp.push_back(d_warp);
+      end
+      model_update();
+      env_step();
+      if (errors > 20) $fatal(1, "too many mismatches");
+    end
+  end
+
+  // PHASE CONTROL
+  task automatic model_reset();
+    for (int w = 0; w < WARPS; w++) begin
+      reset_warp_model(w);
+      m_launch_stamp[w] = longint'(w) - longint'(WARPS);
+      prog_len[w] = 0;
+      prog_pos[w] = 0;
+      force_refuse[w] = -1;
+      hold_lsu[w] = 0;
+      replay_count[w] = 0;
+      drop_count[w] = 0;
+      launched[w] = 0;
+    end
+    for (int c = 0; c < NUM_CU; c++) m_cu_busy[c] = 0;
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      m_sum[r] = '0;
+      forced_wake[r] = '0;
+    end
+    m_last_warp = 0;
+    issue_log_warp.delete();
+    issue_log_cycle.delete();
+    trap_log_warp.delete();
+  endtask
+
+  task automatic set_knobs_default();
+    knob_collect_max = 4;
+    knob_latency_max = 12;
+    knob_lsu_delay_max = 3;
+    knob_refuse_pct = 30;
+    knob_stale_pct = 30;
+    knob_wake_pct = 15;
+    knob_bubble_pct = 10;
+    knob_retire_width = 4;
+    knob_auto_wake = 1;
+    knob_fence_accept = 1;
+    knob_csr_fcsr = -1;
+  endtask
+
+  task automatic start_phase(input string name, input logic [31:0] seed, input bit mode);
+    $display("phase %s", name);
+    rnd_state = seed;
+    rst_n = 1'b0;
+    warp_ctl.init_valid = 1'b0;
+    warp_ctl.abort = '0;
+    ctrl.sched_mode = mode;
+    model_reset();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic launch(input int w);
+    warp_ctl.init_valid <= 1'b1;
+    warp_ctl.init_warp <= warp_id_t'(w);
+    warp_ctl.init_pc <= prog[w][0].pc;
+    warp_ctl.init_mask <= '1;
+    warp_ctl.init_regs <= 7'd16;
+    warp_ctl.init_reg_base <= '0;
+    @(posedge clk);
+    warp_ctl.init_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic launch_shuffled();
+    int order[WARPS];
+    for (int w = 0; w < WARPS; w++) order[w] = w;
+    for (int i = WARPS - 1; i > 0; i--) begin
+      int j = rnd(i + 1);
+      int t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+    for (int i = 0; i < WARPS; i++) launch(order[i]);
+  endtask
+
+  function automatic bit all_done();
+    for (int w = 0; w < WARPS; w++) begin
+      if (prog_pos[w] < prog_len[w] && !m_trapped[w] && !warp_ctl.abort[w]) return 0;
+      if (m_inflight[w] != 0 || m_rq_valid[w]) return 0;
+    end
+    return env_empty();
+  endfunction
+
+  task automatic run_to_end(input string name);
+    int waited = 0;
+    while (!all_done()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > PHASE_TIMEOUT) begin
+        for (int w = 0; w < WARPS; w++) begin
+          $display(
+              "  warp %0d pos %0d/%0d inflight %0d replay %0b woken %0b idle %0b head_valid %0b",
+              w, prog_pos[w], prog_len[w], m_inflight[w], m_rq_valid[w], m_rq_woken[w],
+              warp_idle[w], ibuf.head_valid[w]);
+        end
+        for (int c = 0; c < NUM_CU; c++)
+        $display("  cu %0d busy %0b env %0b", c, m_cu_busy[c], e_cu_valid[c]);
+        $fatal(1, "phase %s did not finish", name);
+      end
+    end
+    repeat (4) @(posedge clk);
+    for (int w = 0; w < WARPS; w++) begin
+      if (!warp_idle[w]) begin
+        $error("phase %s: warp %0d not idle at the end", name, w);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic expect_true(input bit condition, input string what);
+    if (!condition) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  // PHASES
+  task automatic phase_random(input string name, input logic [31:0] seed, input bit mode,
+                              input int length);
+    start_phase(name, seed, mode);
+    set_knobs_default();
+    for (int w = 0; w < WARPS; w++) begin
+      for (int i = 0; i < length; i++) append(w, random_uop(), rand_mask());
+    end
+    launch_shuffled();
+    run_to_end(name);
+    $display("  issued %0d replays %0d at-once wakes %0d", stat_issue, stat_replay,
+             stat_wake_at_once);
+  endtask
+
+  // Independent ALU work in four warps shows the pick order directly.
+  task automatic phase_order(input bit mode);
+    int first;
+    start_phase(mode ? "round-robin order" : "greedy-then-oldest order", 32'h0bad_cafe, mode);
+    set_knobs_default();
+    knob_collect_max = 1;
+    knob_bubble_pct  = 0;
+    for (int w = 0; w < 4; w++) begin
+      for (int i = 0; i < 12; i++) begin
+        append(w, with_regs(
+               base_uop(PIPE_ALU, ALU_ADD), r_int(0), 1'b0, r_int(1), 1'b1, r_int(2), 1'b1), '1);
+      end
+    end
+    launch(2);
+    launch(0);
+    launch(3);
+    launch(1);
+    run_to_end("order");
+    first = issue_log_warp[0];
+    if (!mode) begin
+      expect_true(first == 2, "greedy-then-oldest: oldest warp must issue first");
+      for (int i = 0; i < 12; i++) begin
+        expect_true(issue_log_warp[i] == first, "greedy-then-oldest: first warp must stay greedy");
+      end
+      expect_true(issue_log_warp[12] == 0, "greedy-then-oldest: next oldest after the first warp");
+    end else begin
+      for (int i = 6; i < 24; i++) begin
+        expect_true(issue_log_warp[i] != issue_log_warp[i-1],
+                    "round-robin: a warp issued twice in a row");
+      end
+    end
+  endtask
+
+  // An old warp that can always issue must not keep a young warp out for long.
+  task automatic phase_starvation();
+    int young_first = -1;
+    int start_cycle;
+    start_phase("anti-starvation", 32'h5eed_0003, 1'b0);
+    set_knobs_default();
+    knob_collect_max = 1;
+    knob_bubble_pct  = 0;
+    knob_latency_max = 2;
+    for (int i = 0; i < 300; i++) begin
+      append(0, with_regs(
+             base_uop(PIPE_ALU, ALU_ADD), r_int(0), 1'b0, r_int(1), 1'b1, r_int(2), 1'b1), '1);
+    end
+    for (int i = 0; i < 4; i++) begin
+      append(1, with_regs(
+             base_uop(PIPE_ALU, ALU_ADD), r_int(3), 1'b1, r_int(1), 1'b1, r_int(2), 1'b1), '1);
+    end
+    launch(0);
+    repeat (8) @(posedge clk);
+    start_cycle = int'(cycle);
+    launch(1);
+    run_to_end("anti-starvation");
+    foreach (issue_log_warp[i]) begin
+      if (young_first < 0 && issue_log_warp[i] == 1) young_first = issue_log_cycle[i];
+    end
+    expect_true(young_first > 0 && young_first - start_cycle <= 2 * STARVE_LIMIT,
+                "anti-starvation: young warp waited too long");
+    expect_true(young_first - start_cycle > 8, "anti-starvation: young warp was not passed over");
+  endtask
+
+  // A CSR write sets frm to 5, so a later FP instruction with the dynamic mode traps.
+  task automatic phase_frm_trap();
+    uop_t u;
+    int   issued_after = 0;
+    start_phase("frm trap", 32'h5eed_0004, 1'b0);
+    set_knobs_default();
+    u = with_regs(base_uop(PIPE_FMA, FMA_FADD), r_fp(1), 1'b1, r_fp(2), 1'b1, r_fp(3), 1'b1);
+    u.rm = 3'b111;
+    append(0, u, '1);
+    u = with_regs(base_uop(PIPE_ALU, ALU_CSRRW), r_int(1), 1'b1, r_int(2), 1'b1, r_int(0), 1'b0);
+    u.serial = 1'b1;
+    append(0, u, '1);
+    u = with_regs(base_uop(PIPE_FMA, FMA_FMUL), r_fp(2), 1'b1, r_fp(1), 1'b1, r_fp(3), 1'b1);
+    u.rm = 3'b000;
+    append(0, u, '1);
+    u = with_regs(base_uop(PIPE_FMA, FMA_FADD), r_fp(3), 1'b1, r_fp(2), 1'b1, r_fp(3), 1'b1);
+    u.rm = 3'b111;
+    append(0, u, 32'h0000_ff0f);
+    for (int i = 0; i < 4; i++) begin
+      append(0, with_regs(
+             base_uop(PIPE_ALU, ALU_ADD), r_int(4), 1'b1, r_int(1), 1'b1, r_int(2), 1'b1), '1);
+    end
+    u = base_uop(PIPE_ALU, ALU_ADD);
+    u.trap = CAUSE_ILLEGAL_REG;
+    append(1, with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(5), 1'b1, r_int(1), 1'b1, r_int(2), 1'b1
+           ), '1);
+    append(1, u, 32'h8000_0001);
+    knob_latency_max = 20;
+    knob_csr_fcsr = 'hA0;  // frm 5
+    launch(0);
+    launch(1);
+    run_to_end("frm trap");
+    expect_true(trap_log_warp.size() == 2, "frm trap: expected two traps");
+    foreach (issue_log_warp[i]) if (issue_log_warp[i] == 0) issued_after++;
+    expect_true(issued_after == 3, "frm trap: warp 0 must issue exactly three instructions");
+  endtask
+
+  // Refusals that race with frees (wake at once), one woken in its arrival cycle, one that waits.
+  task automatic phase_wake_race();
+    int replays_before;
+    start_phase("refusal after free", 32'h5eed_0005, 1'b0);
+    set_knobs_default();
+    knob_auto_wake = 0;
+    knob_refuse_pct = 0;
+    knob_lsu_delay_max = 0;
+    for (int w = 0; w < 3; w++)
+      append(w, mem_uop(MEM_LOAD, 1'b0, r_int(3), r_int(1), r_int(2)), '1);
+    force_refuse[0] = 1;
+    force_res[0] = WAIT_MSHR;
+    force_refuse[1] = 0;
+    force_res[1] = WAIT_WTRACK;
+    force_refuse[2] = 0;
+    force_res[2] = WAIT_MSHR;
+    hold_lsu[1] = 1;
+    launch(0);
+    launch(1);
+    launch(2);
+    repeat (40) @(posedge clk);
+    expect_true(replay_count[0] == 1, "stale refusal must be woken at once");
+    expect_true(replay_count[2] == 0, "a refusal with a current sequence must wait");
+    // Warp 1 is refused in the same cycle as a free of its resource.
+    hold_lsu[1] <= 0;
+    forced_wake[WAIT_WTRACK] <= 6'd1;
+    @(posedge clk);
+    forced_wake[WAIT_WTRACK] <= 6'd0;
+    repeat (20) @(posedge clk);
+    expect_true(replay_count[1] == 1, "a refusal in the cycle of a free must be woken by it");
+    replays_before = replay_count[2];
+    forced_wake[WAIT_MSHR] <= 6'd1;
+    @(posedge clk);
+    forced_wake[WAIT_MSHR] <= 6'd0;
+    run_to_end("refusal after free");
+    expect_true(replays_before == 0 && replay_count[2] == 1, "waiting refusal must wake on a free");
+  endtask
+
+  // Two waiters on one resource and a single free: the older one goes first.
+  task automatic phase_wake_order();
+    start_phase("oldest waiter first", 32'h5eed_0006, 1'b0);
+    set_knobs_default();
+    knob_auto_wake = 0;
+    knob_refuse_pct = 0;
+    knob_lsu_delay_max = 0;
+    for (int w = 0; w < 4; w++)
+      append(w, mem_uop(MEM_LOAD, 1'b0, r_int(3), r_int(1), r_int(2)), '1);
+    for (int w = 0; w < 4; w++) begin
+      force_refuse[w] = 0;
+      force_res[w] = WAIT_BANK;
+    end
+    launch(3);
+    launch(1);
+    launch(0);
+    launch(2);
+    repeat (30) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      forced_wake[WAIT_BANK] <= 6'd1;
+      @(posedge clk);
+      forced_wake[WAIT_BANK] <= 6'd0;
+      repeat (10) @(posedge clk);
+      expect_true(stat_replay >= i + 1, "one free must wake one waiter");
+    end
+    run_to_end("oldest waiter first");
+  endtask
+
+  // Abort while a partly accepted load waits in the replay queue, then relaunch the slot.
+  task automatic phase_abort_drop();
+    uop_t load;
+    start_phase("abort drops a replay entry", 32'h5eed_0007, 1'b0);
+    set_knobs_default();
+    knob_auto_wake = 0;
+    knob_refuse_pct = 0;
+    knob_lsu_delay_max = 0;
+    load = mem_uop(MEM_LOAD, 1'b0, r_int(5), r_int(1), r_int(2));
+    append(0, load, '1);
+    append(0, with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(6), 1'b1, r_int(5), 1'b1, r_int(2), 1'b1
+           ), '1);
+    append(1, load, '1);
+    force_refuse[0] = 0;
+    force_res[0] = WAIT_MSHR;
+    launch(0);
+    launch(1);
+    repeat (40) @(posedge clk);
+    expect_true(m_rq_valid[0], "abort: load must be waiting in the replay queue");
+    expect_true(!warp_idle[0], "abort: warp with a replay entry is not idle");
+    warp_ctl.abort[0] <= 1'b1;
+    repeat (10) @(posedge clk);
+    expect_true(drop_count[0] == 1, "abort: replay entry must retire once");
+    expect_true(warp_idle[0], "abort: warp must be idle after the drop");
+    expect_true(replay_count[0] == 0, "abort: dropped entry must not replay");
+    // Relaunch the slot: the same registers issue at once.
+    prog_len[0] = 0;
+    prog_pos[0] = 0;
+    append(0, with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(5), 1'b1, r_int(5), 1'b1, r_int(6), 1'b1
+           ), '1);
+    append(0, mem_uop(MEM_LOAD, 1'b0, r_int(6), r_int(5), r_int(2)), '1);
+    warp_ctl.abort[0] <= 1'b0;
+    launch(0);
+    run_to_end("abort drops a replay entry");
+    expect_true(drop_count[0] == 1, "abort: relaunch must not drop again");
+  endtask
+
+  // Slow collection with SFU and memory work from every warp fills the caps.
+  task automatic phase_caps();
+    start_phase("collector caps", 32'h5eed_0008, 1'b0);
+    set_knobs_default();
+    knob_collect_max = 12;
+    knob_refuse_pct  = 0;
+    for (int w = 0; w < WARPS; w++) begin
+      for (int i = 0; i < 10; i++) begin
+        uop_t u;
+        if (i % 2 == 0) begin
+          u = with_regs(base_uop(PIPE_SFU, SFU_RCP), r_fp(i % 4), 1'b1, r_int(1), 1'b1, r_int(0),
+                        1'b0);
+        end else begin
+          u = mem_uop(MEM_LOAD, 1'b1, r_int(1 + i % 6), r_int(7), r_int(0));
+        end
+        append(w, u, '1);
+      end
+    end
+    launch_shuffled();
+    run_to_end("collector caps");
+  endtask
+
+  // Eight independent writes with a long latency: the seventh waits for a free entry.
+  task automatic phase_scoreboard();
+    int most = 0;
+    start_phase("scoreboard full", 32'h5eed_0009, 1'b0);
+    set_knobs_default();
+    knob_latency_max = 60;
+    knob_bubble_pct  = 0;
+    for (int i = 1; i <= 7; i++) begin
+      append(0, with_regs(
+             base_uop(PIPE_ALU, ALU_ADD), r_int(i), 1'b1, r_int(0), 1'b0, r_int(0), 1'b0), '1);
+    end
+    append(0, with_regs(base_uop(PIPE_FMA, FMA_FADD), r_fp(1), 1'b1, r_fp(2), 1'b1, r_fp(3), 1'b1),
+           '1);
+    launch(0);
+    while (!all_done()) begin
+      @(posedge clk);
+      if ($countones(m_pending[0]) > most) most = $countones(m_pending[0]);
+    end
+    run_to_end("scoreboard full");
+    expect_true(most == SB_ENTRIES, "scoreboard: six writes must be in flight at once");
+    expect_true(stat_block_full > 0, "scoreboard: a seventh write must wait");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    stamp = 0;
+    rst_n = 1'b0;
+    warp_ctl.init_valid = 1'b0;
+    warp_ctl.abort = '0;
+    ctrl.enable = 1'b1;
+    ctrl.sched_mode = 1'b0;
+    ctrl.yield_limit = 16'd64;
+    ctrl.icache_inval = 1'b0;
+    for (int w = 0; w < WARPS; w++) ibuf.head_valid[w] = 1'b0;
+
+    phase_order(1'b0);
+    phase_order(1'b1);
+    phase_starvation();
+    phase_frm_trap();
+    phase_wake_race();
+    phase_wake_order();
+    phase_abort_drop();
+    phase_caps();
+    phase_scoreboard();
+    phase_random("random greedy-then-oldest", 32'h1234_5678, 1'b0, 150);
+    phase_random("random round-robin", 32'h9abc_def1, 1'b1, 150);
+
+    $display("blocked: raw %0d war %0d mem %0d cap %0d serial %0d full %0d", stat_block_raw,
+             stat_block_war, stat_block_mem, stat_block_cap, stat_block_serial, stat_block_full);
+    $display("picks: starving %0d traps %0d drops %0d", stat_starve_pick, stat_trap, stat_drop);
+    expect_true(
+        stat_block_raw > 0 && stat_block_war > 0 && stat_block_mem > 0 &&
+                stat_block_cap > 0 && stat_block_serial > 0 && stat_block_full > 0,
+        "some hazard rule was never exercised");
+    expect_true(stat_wake_at_once > 0 && stat_starve_pick > 0 && stat_drop > 0,
+                "a replay or priority case was never exercised");
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

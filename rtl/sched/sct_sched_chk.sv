@@ -1,0 +1,452 @@
+// Issue, hold and retirement rules of the scheduler, checked from its ports.
+module sct_sched_chk
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+#(
+    parameter int unsigned PARTITION = 0
+) (
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    init_valid_i,
+    input warp_id_t                                init_warp_i,
+    input logic          [          NUM_WARPS-1:0] abort_i,
+    input logic                                    issue_valid_i,
+    input cu_id_t                                  issue_cu_i,
+    input lwarp_id_t                               issue_warp_i,
+    input uop_t                                    issue_uop_i,
+    input lane_mask_t                              issue_mask_i,
+    input logic                                    issue_replay_i,
+    input logic          [             NUM_CU-1:0] collected_i,
+    input logic                                    retire_valid_i [4],
+    input lwarp_id_t                               retire_warp_i  [4],
+    input reg_t                                    retire_rd_i    [4],
+    input logic                                    retire_rd_we_i [4],
+    input retire_class_e                           retire_rclass_i[4],
+    input logic                                    accept_valid_i,
+    input lwarp_id_t                               accept_warp_i,
+    input logic                                    refuse_valid_i,
+    input lwarp_id_t                               refuse_warp_i,
+    input lane_mask_t                              refuse_mask_i,
+    input logic                                    trap_valid_i,
+    input warp_id_t                                trap_warp_i,
+    input logic                                    pop_i,
+    input logic                                    take_new_i,
+    input logic                                    take_replay_i,
+    input logic          [WARPS_PER_PARTITION-1:0] drop_i,
+    input logic          [WARPS_PER_PARTITION-1:0] warp_idle_i
+);
+
+  localparam int unsigned WARPS = WARPS_PER_PARTITION;
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned REGS = 64;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned SFU_CU_CAP = 2;
+  localparam int unsigned LSU_CU_CAP = 3;
+  localparam int unsigned REPLAY_WAIT_BOUND = 4096;  // cycles from a refusal to its replay
+  localparam int unsigned WAIT_W = $clog2(REPLAY_WAIT_BOUND + 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [5:0] reg_index_t;
+
+  function automatic reg_index_t index_of(input reg_t r);
+    return {r.fp, r.num};
+  endfunction
+
+  function automatic logic writes(input logic rd_we, input reg_t rd);
+    return rd_we && (rd.fp || (rd.num != 5'd0));
+  endfunction
+
+  function automatic retire_class_e class_of(input uop_t uop);
+    if (uop.pipe != PIPE_LSU) return RETIRE_OTHER;
+    case (uop.mem.kind)
+      MEM_LOAD: return RETIRE_LOAD;
+      MEM_STORE: return RETIRE_STORE;
+      MEM_AMO, MEM_LR, MEM_SC: return RETIRE_ATOMIC;
+      default: return RETIRE_OTHER;
+    endcase
+  endfunction
+
+  // MODEL STATE
+  logic          [NUM_CU-1:0] cu_busy_q;
+  logic          [NUM_CU-1:0] cu_sfu_q;
+  logic          [NUM_CU-1:0] cu_lsu_q;
+  lwarp_id_t                  cu_warp_q    [NUM_CU];
+  logic          [  REGS-1:0] cu_reads_q   [NUM_CU];
+  logic          [  REGS-1:0] pending_q    [ WARPS];
+  count_t                     total_q      [ WARPS];
+  count_t                     class_q      [ WARPS] [4];
+  logic          [ WARPS-1:0] mem_open_q;
+  logic          [ WARPS-1:0] replay_q;
+  logic          [ WARPS-1:0] serial_q;
+  logic          [  REGS-1:0] mem_reads_q  [ WARPS];
+  reg_t                       mem_rd_q     [ WARPS];
+  logic                       mem_writes_q [ WARPS];
+  retire_class_e              mem_class_q  [ WARPS];
+  lane_mask_t                 replay_mask_q[ WARPS];
+  logic          [WAIT_W-1:0] replay_wait_q[ WARPS];
+
+  // ISSUE DECODE
+  logic          [  REGS-1:0] issue_reads;
+  logic                       issue_writes;
+  logic                       issue_new;
+  reg_index_t                 issue_rd;
+
+  always_comb begin
+    issue_reads = '0;
+    if (issue_uop_i.rs1_re && (issue_uop_i.rs1.fp || issue_uop_i.rs1.num != 0))
+      issue_reads[index_of(issue_uop_i.rs1)] = 1'b1;
+    if (issue_uop_i.rs2_re && (issue_uop_i.rs2.fp || issue_uop_i.rs2.num != 0))
+      issue_reads[index_of(issue_uop_i.rs2)] = 1'b1;
+    if (issue_uop_i.rs3_re && (issue_uop_i.rs3.fp || issue_uop_i.rs3.num != 0))
+      issue_reads[index_of(issue_uop_i.rs3)] = 1'b1;
+  end
+
+  assign issue_writes = writes(issue_uop_i.rd_we, issue_uop_i.rd);
+  assign issue_new = issue_valid_i && !issue_replay_i;
+  assign issue_rd = index_of(issue_uop_i.rd);
+
+  // RULE VIOLATIONS
+  logic   [WARPS-1:0] init_local;
+  logic               bad_busy;
+  logic               bad_collect;
+  logic               bad_cap;
+  logic               bad_raw;
+  logic               bad_waw;
+  logic               bad_war;
+  logic               bad_mem_hold;
+  logic               bad_serial;
+  logic               bad_replay;
+  logic               bad_lsu_event;
+  logic               bad_retire;
+  logic               bad_drop;
+  logic               bad_idle;
+  logic               bad_init;
+  logic               bad_trap;
+  logic   [   CU_W:0] sfu_count;
+  logic   [   CU_W:0] lsu_count;
+  logic   [ REGS-1:0] retire_clear  [WARPS];
+  count_t             retire_total  [WARPS];
+  count_t             retire_class  [WARPS] [4];
+
+  for (genvar l = 0; l < WARPS; l++) begin : g_init
+    assign init_local[l] = init_valid_i && (init_warp_i == global_of(PARTITION, lwarp_id_t'(l)));
+  end
+
+  always_comb begin
+    sfu_count = '0;
+    lsu_count = '0;
+    for (int c = 0; c < NUM_CU; c++) begin
+      sfu_count = sfu_count + (CU_W + 1)'(cu_busy_q[c] && cu_sfu_q[c]);
+      lsu_count = lsu_count + (CU_W + 1)'(cu_busy_q[c] && cu_lsu_q[c]);
+    end
+  end
+
+  always_comb begin
+    bad_busy = issue_valid_i && cu_busy_q[issue_cu_i];
+    bad_cap = issue_valid_i &&
+        (((issue_uop_i.pipe == PIPE_SFU) && (sfu_count >= (CU_W + 1)'(SFU_CU_CAP))) ||
+         ((issue_uop_i.pipe == PIPE_LSU) && (lsu_count >= (CU_W + 1)'(LSU_CU_CAP))));
+    bad_collect = 1'b0;
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (collected_i[c] && !cu_busy_q[c] && !(issue_valid_i && (issue_cu_i == cu_id_t'(c))))
+        bad_collect = 1'b1;
+    end
+
+    // A replay reads the sources of an instruction whose own destination is pending.
+    bad_raw = 1'b0;
+    if (issue_valid_i) begin
+      for (int r = 0; r < REGS; r++) begin
+        if (issue_reads[r] && pending_q[issue_warp_i][r] &&
+            !(issue_replay_i && issue_writes && (reg_index_t'(r) == issue_rd)))
+          bad_raw = 1'b1;
+      end
+    end
+    bad_waw = issue_new && issue_writes &&
+        (pending_q[issue_warp_i][issue_rd] || ($countones(pending_q[issue_warp_i]) >= SB_ENTRIES));
+
+    bad_war = 1'b0;
+    if (issue_new && issue_writes) begin
+      for (int c = 0; c < NUM_CU; c++) begin
+        if (cu_busy_q[c] && (cu_warp_q[c] == issue_warp_i) && cu_reads_q[c][issue_rd])
+          bad_war = 1'b1;
+      end
+      if (mem_open_q[issue_warp_i] && mem_reads_q[issue_warp_i][issue_rd]) bad_war = 1'b1;
+    end
+
+    bad_mem_hold = 1'b0;
+    if (issue_new && (issue_uop_i.pipe == PIPE_LSU)) begin
+      if (mem_open_q[issue_warp_i] || replay_q[issue_warp_i]) bad_mem_hold = 1'b1;
+      if (!issue_uop_i.mem.shared &&
+          (issue_uop_i.mem.kind == MEM_LOAD || issue_uop_i.mem.kind == MEM_STORE) &&
+          (class_q[issue_warp_i][RETIRE_ATOMIC] != '0))
+        bad_mem_hold = 1'b1;
+      if ((class_of(
+              issue_uop_i
+          ) == RETIRE_ATOMIC) && ((class_q[issue_warp_i][RETIRE_LOAD] != '0) ||
+                                  (class_q[issue_warp_i][RETIRE_STORE] != '0)))
+        bad_mem_hold = 1'b1;
+    end
+
+    bad_serial = issue_new &&
+        (serial_q[issue_warp_i] || (issue_uop_i.serial && (total_q[issue_warp_i] != '0)));
+
+    bad_replay = issue_valid_i && issue_replay_i &&
+        (!replay_q[issue_warp_i] || (issue_mask_i != replay_mask_q[issue_warp_i]));
+
+    bad_lsu_event = (accept_valid_i && (!mem_open_q[accept_warp_i] || replay_q[accept_warp_i])) ||
+        (refuse_valid_i && (!mem_open_q[refuse_warp_i] || replay_q[refuse_warp_i])) ||
+        (accept_valid_i && refuse_valid_i && (accept_warp_i == refuse_warp_i));
+
+    bad_drop = |(drop_i & ~mem_open_q);
+
+    bad_idle = 1'b0;
+    bad_init = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      if (warp_idle_i[l] && ((total_q[l] != '0) || replay_q[l])) bad_idle = 1'b1;
+      if (init_local[l] && ((total_q[l] != '0) || replay_q[l])) bad_init = 1'b1;
+    end
+
+    bad_trap = trap_valid_i && (total_q[local_of(trap_warp_i)] != '0);
+  end
+
+  // Retirements must each match an in-flight instruction of their warp and class.
+  always_comb begin
+    bad_retire = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      retire_clear[l] = '0;
+      retire_total[l] = count_t'(drop_i[l]);
+      for (int c = 0; c < 4; c++) begin
+        retire_class[l][c] = count_t'(drop_i[l] && (mem_class_q[l] == retire_class_e'(c)));
+      end
+      if (drop_i[l] && mem_writes_q[l]) retire_clear[l][index_of(mem_rd_q[l])] = 1'b1;
+      for (int k = 0; k < PORTS; k++) begin
+        if (retire_valid_i[k] && (retire_warp_i[k] == lwarp_id_t'(l))) begin
+          retire_total[l] = retire_total[l] + 1'b1;
+          retire_class[l][retire_rclass_i[k]] = retire_class[l][retire_rclass_i[k]] + 1'b1;
+          if (writes(retire_rd_we_i[k], retire_rd_i[k])) begin
+            if (!pending_q[l][index_of(
+                    retire_rd_i[k]
+                )] || retire_clear[l][index_of(
+                    retire_rd_i[k]
+                )])
+              bad_retire = 1'b1;
+            retire_clear[l][index_of(retire_rd_i[k])] = 1'b1;
+          end
+        end
+      end
+      if (retire_total[l] > total_q[l]) bad_retire = 1'b1;
+      for (int c = 0; c < 4; c++) begin
+        if (retire_class[l][c] > class_q[l][c]) bad_retire = 1'b1;
+      end
+    end
+  end
+
+  // MODEL UPDATE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cu_busy_q  <= '0;
+      cu_sfu_q   <= '0;
+      cu_lsu_q   <= '0;
+      mem_open_q <= '0;
+      replay_q   <= '0;
+      serial_q   <= '0;
+      for (int l = 0; l < WARPS; l++) begin
+        pending_q[l] <= '0;
+        total_q[l] <= '0;
+        replay_wait_q[l] <= '0;
+        for (int c = 0; c < 4; c++) class_q[l][c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CU; c++) begin
+        if (collected_i[c]) cu_busy_q[c] <= 1'b0;
+      end
+      if (issue_valid_i) begin
+        cu_busy_q[issue_cu_i]  <= 1'b1;
+        cu_sfu_q[issue_cu_i]   <= (issue_uop_i.pipe == PIPE_SFU);
+        cu_lsu_q[issue_cu_i]   <= (issue_uop_i.pipe == PIPE_LSU);
+        cu_warp_q[issue_cu_i]  <= issue_warp_i;
+        cu_reads_q[issue_cu_i] <= issue_reads;
+      end
+
+      for (int l = 0; l < WARPS; l++) begin
+        logic   new_here;
+        count_t total_next;
+        new_here   = issue_new && (issue_warp_i == lwarp_id_t'(l));
+        total_next = total_q[l] + count_t'(new_here) - retire_total[l];
+
+        pending_q[l] <= (pending_q[l] & ~retire_clear[l]) |
+            ((new_here && issue_writes) ? (REGS'(1) << issue_rd) : '0);
+        total_q[l] <= total_next;
+        for (int c = 0; c < 4; c++) begin
+          class_q[l][c] <= class_q[l][c] - retire_class[l][c] +
+              count_t'(new_here && (class_of(issue_uop_i) == retire_class_e'(c)));
+        end
+
+        if (new_here && (issue_uop_i.pipe == PIPE_LSU)) begin
+          mem_open_q[l] <= 1'b1;
+          mem_reads_q[l] <= issue_reads;
+          mem_rd_q[l] <= issue_uop_i.rd;
+          mem_writes_q[l] <= issue_writes;
+          mem_class_q[l] <= class_of(issue_uop_i);
+        end else if ((accept_valid_i && (accept_warp_i == lwarp_id_t'(l))) || drop_i[l] ||
+                     (total_next == '0)) begin
+          mem_open_q[l] <= 1'b0;
+        end
+
+        if (new_here && issue_uop_i.serial) serial_q[l] <= 1'b1;
+        else if (total_next == '0) serial_q[l] <= 1'b0;
+
+        if (refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l)) && !drop_i[l]) begin
+          replay_q[l] <= 1'b1;
+          replay_mask_q[l] <= refuse_mask_i;
+        end else if ((issue_valid_i && issue_replay_i && (issue_warp_i == lwarp_id_t'(l))) ||
+                     drop_i[l]) begin
+          replay_q[l] <= 1'b0;
+        end
+
+        if (replay_q[l] && !drop_i[l]) replay_wait_q[l] <= replay_wait_q[l] + 1'b1;
+        else replay_wait_q[l] <= '0;
+
+        if (init_local[l]) begin
+          pending_q[l] <= '0;
+          total_q[l] <= '0;
+          mem_open_q[l] <= 1'b0;
+          replay_q[l] <= 1'b0;
+          serial_q[l] <= 1'b0;
+          for (int c = 0; c < 4; c++) class_q[l][c] <= '0;
+        end
+      end
+    end
+  end
+
+  logic replay_stuck;
+
+  always_comb begin
+    replay_stuck = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      if (replay_wait_q[l] >= WAIT_W'(REPLAY_WAIT_BOUND)) replay_stuck = 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+  a_issue_into_free_cu :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_busy)
+  else $error("issue into a busy collector unit %0d", issue_cu_i);
+
+  a_collected_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_collect)
+  else $error("collected strobe for an idle collector unit");
+
+  a_cu_caps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_cap)
+  else $error("collector unit cap exceeded for pipe %0d", issue_uop_i.pipe);
+
+  a_no_pending_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_raw)
+  else $error("warp %0d issued a read of a pending register", issue_warp_i);
+
+  a_scoreboard_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_waw)
+  else $error("warp %0d issued a write to a pending register or a full scoreboard", issue_warp_i);
+
+  a_write_after_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_war)
+  else $error("warp %0d issued a write over an uncollected source", issue_warp_i);
+
+  a_memory_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_mem_hold)
+  else $error("warp %0d issued a memory instruction against its holds", issue_warp_i);
+
+  a_serial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_serial)
+  else $error("warp %0d broke the serial rule", issue_warp_i);
+
+  a_replay_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_replay)
+  else $error("warp %0d replayed without a matching refusal", issue_warp_i);
+
+  a_lsu_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_lsu_event)
+  else $error("acceptance or refusal without a memory instruction in the LSU");
+
+  a_retire_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_retire)
+  else $error("retirement without a matching in-flight instruction");
+
+  a_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_drop)
+  else $error("replay entry dropped without a memory instruction");
+
+  a_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_idle)
+  else $error("warp reported idle with work in flight");
+
+  a_launch_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_init)
+  else $error("warp launched while not idle");
+
+  a_trap_precise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_trap)
+  else $error("trap reported with older instructions in flight");
+
+  a_replay_woken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !replay_stuck)
+  else $error("replay entry waited more than %0d cycles", REPLAY_WAIT_BOUND);
+
+  a_one_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_new_i && take_replay_i))
+  else $error("new issue and replay in one cycle");
+
+  a_pop_is_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i == take_new_i)
+  else $error("buffer pop without a new issue or trap");
+
+  // Abort in the decision cycle, one cycle before the issue register shows the instruction
+  logic [NUM_WARPS-1:0] abort_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) abort_q <= '0;
+    else abort_q <= abort_i;
+  end
+
+  a_no_issue_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> !abort_q[global_of(
+      PARTITION, issue_warp_i
+  )])
+  else $error("warp %0d issued while aborted", issue_warp_i);
+
+endmodule
+
+bind sct_sched sct_sched_chk #(
+    .PARTITION(PARTITION)
+) u_sched_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_valid_i   (warp_ctl.init_valid),
+    .init_warp_i    (warp_ctl.init_warp),
+    .abort_i        (warp_ctl.abort),
+    .issue_valid_i  (issue.valid),
+    .issue_cu_i     (issue.cu),
+    .issue_warp_i   (issue.warp),
+    .issue_uop_i    (issue.uop),
+    .issue_mask_i   (issue.mask),
+    .issue_replay_i (issue.replay),
+    .collected_i    (issue.collected),
+    .retire_valid_i (retire.valid),
+    .retire_warp_i  (retire.warp),
+    .retire_rd_i    (retire.rd),
+    .retire_rd_we_i (retire.rd_we),
+    .retire_rclass_i(retire.rclass),
+    .accept_valid_i (lsu_evt.accept_valid),
+    .accept_warp_i  (lsu_evt.accept_warp),
+    .refuse_valid_i (lsu_evt.refuse_valid),
+    .refuse_warp_i  (lsu_evt.refuse_warp),
+    .refuse_mask_i  (lsu_evt.refuse_mask),
+    .trap_valid_i   (trap.valid),
+    .trap_warp_i    (trap.warp),
+    .pop_i          (ibuf.pop),
+    .take_new_i     (take_new),
+    .take_replay_i  (take_replay),
+    .drop_i         (rq_drop),
+    .warp_idle_i    (warp_idle_o)
+);
