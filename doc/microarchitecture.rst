@@ -22,9 +22,12 @@ Launch and abort (``sct_warp_ctl_if``)
   clears scoreboard, holds, replay entry and fcsr, and the collector clears the warp's written
   bits and records the base granule.
 - ``abort[w]`` rises when the warp's CTA takes its first trap and stays high until the slot is
-  launched again. While it is high the scheduler issues nothing for the warp, retires its replay
-  entry (as an instruction whose remaining lanes are dropped), and fetch stops fetching it.
-  Instructions already past issue finish normally.
+  launched again. While it is high the scheduler issues nothing for the warp, drops its replay
+  entry, and fetch stops fetching it. Instructions already past issue finish normally.
+- A dropped replay entry is announced to the LSU on ``drop[l]``. Its remaining lanes are never
+  replayed, and the LSU sends the instruction's final writeback once the lines it has already
+  accepted are done. The instruction therefore retires once, and only after nothing of it can
+  still write a register.
 - Dispatch frees a CTA only when every one of its warps is idle (``warp_idle_o`` of its
   scheduler: nothing issued and not retired, no replay entry) and, for a completion, finished.
 
@@ -61,6 +64,10 @@ Convergence (``sct_branch_if``, ``sct_redirect_if``, ``sct_cta_if``)
 Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``sct_retire_if``)
 ----------------------------------------------------------------------------------------------------------
 
+- The scheduler registers its issue and trap outputs, one cycle after the decision, and pops
+  the buffer in the decision cycle. A trapping head waits until its warp has nothing in flight
+  and is then reported, so traps found before issue are precise. ``bar.sync`` also waits for an
+  empty warp.
 - The scheduler chooses a free collector unit (it tracks them itself: a unit is busy from issue
   until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
   the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
@@ -95,6 +102,9 @@ Memory instructions (``sct_lsu_evt_if``)
   priority over new issue.
 - The instruction stays counted as not collected for the write-after-read check until its
   acceptance. Retirement comes later as its final writeback.
+- ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
+  refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
+- A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
 - Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
   with the lanes that did not trap written back.
 

@@ -25,7 +25,7 @@ module sct_sched
   localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
   localparam int unsigned INFLIGHT_W = 7;
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = '1;
-  localparam int unsigned DEC_W = 3;  // up to four retirements and one drop a cycle
+  localparam int unsigned DEC_W = 3;  // up to four retirements a cycle
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
   localparam int unsigned CU_COUNT_W = $clog2(NUM_CU + 1);
@@ -360,6 +360,9 @@ module sct_sched
       .drop_o        (rq_drop)
   );
 
+  // A dropped entry still retires through the LSU once its accepted lines are done.
+  assign lsu_evt.drop = rq_drop;
+
   // WARP STATE UPDATE
   for (genvar l = 0; l < WARPS; l++) begin : g_warp
     logic                           new_here;
@@ -370,16 +373,14 @@ module sct_sched
     logic          [     DEC_W-1:0] dec_atomics;
     inflight_t                      inflight_next;
     retire_class_e                  new_class;
-    retire_class_e                  drop_class;
     logic          [SB_ENTRIES-1:0] sb_free;
     logic          [SB_ENTRIES-1:0] sb_alloc;
     logic                           fcsr_write;
     logic          [           7:0] fcsr_value;
     logic          [           4:0] flags;
 
-    assign new_here   = issue_now && !take_replay && (new_warp == lwarp_id_t'(l));
-    assign new_class  = class_of(new_entry.uop.pipe, new_entry.uop.mem.kind);
-    assign drop_class = class_of(mem_uop_q[l].pipe, mem_uop_q[l].mem.kind);
+    assign new_here  = issue_now && !take_replay && (new_warp == lwarp_id_t'(l));
+    assign new_class = class_of(new_entry.uop.pipe, new_entry.uop.mem.kind);
 
     for (genvar k = 0; k < RETIRE_PORTS; k++) begin : g_hit
       assign retire_hit[k] = retire.valid[k] && (retire.warp[k] == lwarp_id_t'(l));
@@ -387,10 +388,10 @@ module sct_sched
 
     // Retirements by class
     always_comb begin
-      dec_total   = DEC_W'(rq_drop[l]);
-      dec_loads   = DEC_W'(rq_drop[l] && (drop_class == RETIRE_LOAD));
-      dec_stores  = DEC_W'(rq_drop[l] && (drop_class == RETIRE_STORE));
-      dec_atomics = DEC_W'(rq_drop[l] && (drop_class == RETIRE_ATOMIC));
+      dec_total   = '0;
+      dec_loads   = '0;
+      dec_stores  = '0;
+      dec_atomics = '0;
       for (int k = 0; k < RETIRE_PORTS; k++) begin
         dec_total   = dec_total + DEC_W'(retire_hit[k]);
         dec_loads   = dec_loads + DEC_W'(retire_hit[k] && (retire.rclass[k] == RETIRE_LOAD));
@@ -404,8 +405,7 @@ module sct_sched
     // Scoreboard release and allocation
     always_comb begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        sb_free[e] = rq_drop[l] && writes_reg(mem_uop_q[l].rd_we, mem_uop_q[l].rd) &&
-            (mem_uop_q[l].rd == sb_reg_q[l][e]);
+        sb_free[e] = 1'b0;
         for (int k = 0; k < RETIRE_PORTS; k++) begin
           if (retire_hit[k] && retire.rd_we[k] && (retire.rd[k] == sb_reg_q[l][e]))
             sb_free[e] = 1'b1;

@@ -214,11 +214,8 @@ module sct_sched_chk
     bad_retire = 1'b0;
     for (int l = 0; l < WARPS; l++) begin
       retire_clear[l] = '0;
-      retire_total[l] = count_t'(drop_i[l]);
-      for (int c = 0; c < 4; c++) begin
-        retire_class[l][c] = count_t'(drop_i[l] && (mem_class_q[l] == retire_class_e'(c)));
-      end
-      if (drop_i[l] && mem_writes_q[l]) retire_clear[l][index_of(mem_rd_q[l])] = 1'b1;
+      retire_total[l] = '0;
+      for (int c = 0; c < 4; c++) retire_class[l][c] = '0;
       for (int k = 0; k < PORTS; k++) begin
         if (retire_valid_i[k] && (retire_warp_i[k] == lwarp_id_t'(l))) begin
           retire_total[l] = retire_total[l] + 1'b1;

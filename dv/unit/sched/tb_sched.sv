@@ -326,6 +326,7 @@ module tb_sched;
   bit                    e_lsu_valid       [       WARPS];
   int                    e_lsu_timer       [       WARPS];
   uop_t                  e_lsu_uop         [       WARPS];
+  uop_t                  e_ref_uop         [       WARPS];
   lane_mask_t            e_lsu_mask        [       WARPS];
   bit                    e_ret_valid       [RETIRE_SLOTS];
   longint                e_ret_time        [RETIRE_SLOTS];
@@ -597,11 +598,9 @@ module tb_sched;
     end
     for (int w = 0; w < WARPS; w++) begin
       if (dropped[w]) begin
-        uop_t u = m_mem_uop[w];
         m_rq_valid[w] = 0;
         m_rq_woken[w] = 0;
         m_mem_pending[w] = 0;
-        retire_into_model(w, class_of(u), writes(u), u.rd);
         stat_drop++;
         drop_count[w]++;
       end
@@ -779,6 +778,7 @@ module tb_sched;
           if (stale != 0) refuse_seq = e_sum_history[0][refuse_res] - 8'd1;
           force_refuse[w] = -1;
           e_lsu_valid[w]  = 0;
+          e_ref_uop[w]    = e_lsu_uop[w];
         end else begin
           if (!fence || knob_fence_accept) begin
             accept_valid = 1;
@@ -798,6 +798,11 @@ module tb_sched;
     lsu_evt.refuse_seq   <= refuse_seq;
     for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= wake[r];
 
+
+    // A dropped entry retires through the LSU once its accepted lines are done.
+    for (int w = 0; w < WARPS; w++) begin
+      if (lsu_evt.drop[w]) add_retire(w, e_ref_uop[w], 1 + rnd(3));
+    end
 
     // Retirement ports
     width = 1 + rnd(knob_retire_width);
