@@ -1,0 +1,14 @@
+// Reduced configuration for the collector proof: one partition of two warps.
+package sct_cfg_pkg;
+
+  localparam int unsigned NUM_PARTITIONS = 1;
+  localparam int unsigned WARPS_PER_PARTITION = 2;
+  localparam int unsigned NUM_WARPS = NUM_PARTITIONS * WARPS_PER_PARTITION;
+  localparam int unsigned RF_BANK_ROWS = 4;
+  localparam int unsigned REG_GRANULES = RF_BANK_ROWS / 2;
+  localparam int unsigned SMEM_BYTES = 16384;
+  localparam int unsigned L1D_BYTES = 8192;
+  localparam int unsigned ICACHE_BYTES = 8192;
+  localparam int unsigned BUILD_ID = 0;
+
+endpackage

@@ -1,0 +1,210 @@
+// Assertions on the operand collector, bound into every sct_opc.
+module sct_opc_chk
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+  import sct_opc_pkg::*;
+#(
+    parameter int unsigned COLLECT_BOUND = 512  // cycles from issue to collected
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // BANKS
+    input logic [NUM_WB-1:0] write_grant[NUM_BANKS],
+    input logic [NUM_CU*NUM_OPS-1:0] read_grant[NUM_BANKS],
+    input logic [NUM_WB-1:0] merge_q,
+    input bank_t merge_bank_q[NUM_WB],
+    input logic [NUM_WB-1:0] wb_writes,
+
+    // COLLECTOR UNITS
+    input logic [NUM_CU-1:0] cu_load,
+    input logic [NUM_CU-1:0] cu_move,
+    input logic [NUM_CU-1:0] cu_valid,
+    input logic [NUM_OPS-1:0] cu_need[NUM_CU],
+    input logic [NUM_OPS-1:0] cu_inflight[NUM_CU],
+    input logic [NUM_OPS-1:0] cu_grant[NUM_CU],
+    input opc_head_t cu_head[NUM_CU],
+
+    // WRITEBACK AND RETIRE
+    input logic       wb_valid    [NUM_WB],
+    input logic       wb_ready    [NUM_WB],
+    input logic       wb_last     [NUM_WB],
+    input lwarp_id_t  wb_warp     [NUM_WB],
+    input reg_t       wb_rd       [NUM_WB],
+    input lane_mask_t wb_mask     [NUM_WB],
+    input warp_data_t wb_data     [NUM_WB],
+    input logic       retire_valid[NUM_WB],
+
+    // PIPES
+    input logic [NUM_PIPES-1:0] pipe_valid,
+    input logic [NUM_PIPES-1:0] pipe_ready,
+    input logic [NUM_PIPES-1:0] pipe_beat,
+    input opc_head_t pipe_head[NUM_PIPES],
+    input half_data_t pipe_a[NUM_PIPES],
+    input half_data_t pipe_b[NUM_PIPES],
+    input half_data_t pipe_c[NUM_PIPES]
+);
+
+  localparam int unsigned AGE_W = $clog2(COLLECT_BOUND + 1);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // ONE ACCESS PER BANK
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_bank
+    logic [NUM_WB-1:0] merge_here;
+    for (genvar p = 0; p < NUM_WB; p++) begin : g_port
+      assign merge_here[p] = merge_q[p] && merge_bank_q[p] == bank_t'(k);
+    end
+
+    a_one_access :
+    assert property ($onehot0({write_grant[k], merge_here, read_grant[k]}));
+  end
+
+  // A merge holds its bank through the write
+  for (genvar p = 0; p < NUM_WB; p++) begin : g_merge
+    a_merge_writes :
+    assert property (merge_q[p] |-> wb_valid[p] && wb_ready[p] && wb_writes[p]);
+
+    a_merge_one_cycle :
+    assert property (merge_q[p] |=> !merge_q[p]);
+  end
+
+  // OPERANDS
+  for (genvar c = 0; c < NUM_CU; c++) begin : g_cu
+    logic [AGE_W-1:0] age_q;
+
+    a_issue_free :
+    assert property (cu_load[c] |-> !cu_valid[c] || cu_move[c]);
+
+    a_grant_needed :
+    assert property ((cu_grant[c] & ~cu_need[c]) == '0);
+
+    a_move_complete :
+    assert property (cu_move[c] |-> cu_valid[c] && cu_need[c] == '0 && cu_inflight[c] == '0);
+
+    a_pipe_known :
+    assert property (cu_valid[c] |-> cu_head[c].uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,
+                                                                  PIPE_LSU});
+
+    for (genvar o = 0; o < NUM_OPS; o++) begin : g_op
+      a_need_kept :
+      assert property (cu_need[c][o] && !cu_grant[c][o] && !cu_load[c] |=> cu_need[c][o]);
+
+      a_grant_lands :
+      assert property (cu_grant[c][o] && !cu_load[c] |=> cu_inflight[c][o] && !cu_need[c][o]);
+
+      a_one_bank :
+      assert property ($onehot0(
+          {
+            read_grant[0][c*NUM_OPS+o],
+            read_grant[1][c*NUM_OPS+o],
+            read_grant[2][c*NUM_OPS+o],
+            read_grant[3][c*NUM_OPS+o]
+          }
+      ));
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) age_q <= '0;
+      else if (cu_load[c]) age_q <= '0;
+      else if (cu_move[c]) age_q <= '0;
+      else if (cu_valid[c] && age_q != AGE_W'(COLLECT_BOUND)) age_q <= age_q + 1'b1;
+    end
+
+    a_collected_in_time :
+    assert property (age_q < AGE_W'(COLLECT_BOUND));
+  end
+
+  // WRITEBACK HANDSHAKES
+  for (genvar p = 0; p < NUM_WB; p++) begin : g_wb
+    logic [$bits(lwarp_id_t)+$bits(reg_t)+$bits(lane_mask_t)+$bits(warp_data_t):0] fields;
+
+    assign fields = {wb_warp[p], wb_rd[p], wb_mask[p], wb_data[p], wb_last[p]};
+
+    a_ready_with_valid :
+    assert property (wb_ready[p] |-> wb_valid[p]);
+
+    // Wide vectors are compared against an explicit copy of the previous cycle, because
+    // $stable on them failed spuriously in simulation.
+    logic held_q;
+    logic [$bits(fields)-1:0] fields_q;
+
+    always_ff @(posedge clk_i) begin
+      held_q   <= rst_ni && wb_valid[p] && !wb_ready[p];
+      fields_q <= fields;
+    end
+
+    a_wb_held :
+    assert property (held_q |-> wb_valid[p] && fields == fields_q);
+
+    a_retire_once :
+    assert property (retire_valid[p] |-> wb_valid[p] && wb_ready[p] && wb_last[p]);
+
+    a_last_retires :
+    assert property (wb_valid[p] && wb_ready[p] && wb_last[p] |-> retire_valid[p]);
+  end
+
+  // PIPE HANDSHAKES
+  for (genvar q = 0; q < NUM_PIPES; q++) begin : g_pipe
+    opc_head_t head;
+    logic [3*$bits(half_data_t):0] beat_data;
+
+    assign head = pipe_head[q];
+    assign beat_data = {pipe_beat[q], pipe_a[q], pipe_b[q], pipe_c[q]};
+
+    logic held_q;
+    opc_head_t head_q;
+    logic [$bits(beat_data)-1:0] beat_data_q;
+
+    always_ff @(posedge clk_i) begin
+      held_q      <= rst_ni && pipe_valid[q] && !pipe_ready[q];
+      head_q      <= head;
+      beat_data_q <= beat_data;
+    end
+
+    a_pipe_held :
+    assert property (held_q |-> pipe_valid[q] && head == head_q && beat_data == beat_data_q);
+
+    logic first_q;
+
+    always_ff @(posedge clk_i) first_q <= rst_ni && pipe_valid[q] && pipe_ready[q] && !pipe_beat[q];
+
+    a_second_beat :
+    assert property (first_q |-> pipe_valid[q] && pipe_beat[q] && head == head_q);
+  end
+
+endmodule
+
+bind sct_opc sct_opc_chk u_sct_opc_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_grant (write_grant),
+    .read_grant  (read_grant),
+    .merge_q     (merge_q),
+    .merge_bank_q(merge_bank_q),
+    .wb_writes   (wb_writes),
+    .cu_load     (cu_load),
+    .cu_move     (cu_move),
+    .cu_valid    (cu_valid),
+    .cu_need     (cu_need),
+    .cu_inflight (cu_inflight),
+    .cu_grant    (cu_grant),
+    .cu_head     (cu_head),
+    .wb_valid    (wb_valid),
+    .wb_ready    (wb_ready),
+    .wb_last     (wb_last),
+    .wb_warp     (wb_warp),
+    .wb_rd       (wb_rd),
+    .wb_mask     (wb_mask),
+    .wb_data     (wb_data),
+    .retire_valid(retire.valid),
+    .pipe_valid  (pipe_valid),
+    .pipe_ready  (pipe_ready),
+    .pipe_beat   (pipe_beat),
+    .pipe_head   (pipe_head),
+    .pipe_a      (pipe_a),
+    .pipe_b      (pipe_b),
+    .pipe_c      (pipe_c)
+);
