@@ -9,7 +9,7 @@ elab: elab-small elab-large
 
 # No latch, combinational loop, undriven or multiply driven net. The macro
 # simulation models are trusted, so their arrays are not judged as logic.
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*"
 	@cd rtl && $(GATESYN) lint --top sct_core --rules chip --no-latches \
 	  --ours common/macros/fakeram7_64x256.sv \
