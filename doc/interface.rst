@@ -355,7 +355,10 @@ empty at launch.
   at the PC after their ``cb.wait``.
 
 A ``cb.wait`` by threads that are not participants of the barrier counts them as arrived; it
-releases the barrier only under the same rule.
+releases the barrier only under the same rule. If the threads of one barrier waited at different
+``cb.wait`` instructions, a release by ``cb.wait`` sends all of them to the instruction after the
+``cb.wait`` that released it. ``yield`` when no other thread is ready or yielded still yields,
+and the same group continues after the selection.
 
 CTA barrier
 ~~~~~~~~~~~

@@ -56,6 +56,14 @@ Convergence (``sct_branch_if``, ``sct_redirect_if``, ``sct_cta_if``)
 - Convergence answers each transfer, and each release of a blocked group, with exactly one
   redirect (warp, PC, group) when the warp has a group to run. Launch gives the first redirect.
   A warp with nothing to run gets no redirect until a barrier release or yield makes a group.
+- Convergence keeps each warp's per-thread PCs in one RAM row. A thread's stored PC is valid
+  whenever it is outside the group. A transfer is registered and resolved in the next cycle; a
+  uniform one is redirected 3 cycles after acceptance, and one that dissolves the group after
+  about 7 (row read, three-stage lowest-PC search, row write-back). ``ready`` drops for one cycle
+  after each accepted transfer.
+- The yield limit is compared when a backward transfer resolves. The count saturates at 65535.
+- A barrier release that lands during a warp's search restarts the search. A launch discards the
+  warp's held transfer, search and pending redirect.
 - Exits are reported to dispatch as ``exit_count`` threads; ``finish_valid`` once per warp when
   its whole launch mask has exited. ``bar.sync`` reports its group's thread count as
   ``bar_count``; dispatch raises ``bar_release[l]`` for every warp of the CTA in the partition
