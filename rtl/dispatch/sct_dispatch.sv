@@ -1,0 +1,745 @@
+// CTA launch, resource allocation, barriers, traps and completion reports.
+module sct_dispatch
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    launch_valid_i,
+    output logic    launch_ready_o,
+    input  launch_t launch_i,
+
+    output logic  done_valid_o,
+    input  logic  done_ready_i,
+    output done_t done_o,
+
+    input logic [NUM_WARPS-1:0] warp_idle_i,  // partition-major
+
+    sct_warp_ctl_if.dispatch warp_ctl,
+    sct_ctx_if.provider      ctx,
+    sct_cta_if.dispatch      cta       [NUM_PARTITIONS],
+    sct_trap_if.dispatch     trap_sched[NUM_PARTITIONS],
+    sct_trap_if.dispatch     trap_alu  [NUM_PARTITIONS],
+    sct_trap_if.dispatch     trap_lsu,
+    sct_ctrl_if.dispatch     ctrl,
+    sct_status_if.dispatch   status
+);
+
+  localparam int unsigned NUM_CTAS = NUM_CTA_SLOTS;
+  localparam int unsigned WARP_CNT_W = $clog2(NUM_WARPS + 1);
+  localparam int unsigned GRAN_CNT_W = 4;  // R / 8, 1 to 8
+  localparam int unsigned SMEM_CNT_W = $clog2(SMEM_GRANULES + 1);
+  localparam int unsigned SMEM_IDX_W = (SMEM_GRANULES > 1) ? $clog2(SMEM_GRANULES) : 1;
+  localparam int unsigned THREAD_W = 11;
+  localparam int unsigned NUM_TRAP_SRC = 2 * NUM_PARTITIONS + 1;
+  localparam int unsigned DONE_DEPTH = 4;
+  localparam int unsigned DONE_PTR_W = $clog2(DONE_DEPTH);
+  localparam int unsigned IDLE_DELAY = 3;
+  localparam int unsigned ABORT_SETTLE = 3;
+
+  typedef logic [CTA_SLOT_W-1:0] cta_slot_t;
+  typedef logic [GRANULE_W-1:0] granule_t;
+  typedef logic [WARP_CNT_W-1:0] warp_cnt_t;
+  typedef logic [THREAD_W-1:0] thread_cnt_t;
+
+  typedef enum logic [2:0] {
+    LAUNCH_IDLE,
+    LAUNCH_SMEM,
+    LAUNCH_SMEM_PICK,
+    LAUNCH_WARPS,
+    LAUNCH_COMMIT,
+    LAUNCH_INIT
+  } launch_state_e;
+
+  // RESOURCE STATE
+  logic [NUM_CTAS-1:0] cta_free_q;
+  logic [NUM_WARPS-1:0] warp_free_q;
+  logic [SMEM_GRANULES-1:0] smem_free_q;
+  logic [REG_GRANULES-1:0] gran_free_q[NUM_PARTITIONS];
+  cta_slot_t smem_owner_q[SMEM_GRANULES];
+  cta_slot_t gran_owner_q[NUM_PARTITIONS][REG_GRANULES];
+
+  // WARP STATE
+  logic [NUM_WARPS-1:0] warp_live_q;  // initialized and not yet freed
+  cta_slot_t warp_cta_q[NUM_WARPS];
+  logic [NUM_WARPS-1:0] abort_q;
+  warp_ctx_t ctx_q[NUM_WARPS];
+
+  // CTA STATE
+  logic [NUM_CTAS-1:0] cta_live_q;  // every warp initialized
+  word_t cta_index_q[NUM_CTAS];
+  warp_cnt_t cta_warps_q[NUM_CTAS];
+  warp_cnt_t cta_finished_q[NUM_CTAS];
+  thread_cnt_t cta_threads_q[NUM_CTAS];  // not yet exited
+  thread_cnt_t bar_arrived_q[NUM_CTAS];
+  logic [NUM_CTAS-1:0] trapped_q;
+  done_t trap_info_q[NUM_CTAS];
+  logic [1:0] abort_age_q[NUM_CTAS];
+
+  // IDLE BY CORE-WIDE SLOT
+  logic [NUM_WARPS-1:0] idle;
+  logic [NUM_WARPS-1:0] idle_d_q[IDLE_DELAY];
+  logic [NUM_WARPS-1:0] idle_stable;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_idle
+    assign idle[w] = warp_idle_i[int'(part_of(
+        warp_id_t'(w)
+    ))*WARPS_PER_PARTITION+int'(local_of(
+        warp_id_t'(w)
+    ))];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < IDLE_DELAY; d++) idle_d_q[d] <= '0;
+    end else begin
+      idle_d_q[0] <= idle;
+      for (int d = 1; d < IDLE_DELAY; d++) idle_d_q[d] <= idle_d_q[d-1];
+    end
+  end
+
+  // Idle must hold for a few cycles so that a trap reported with the last retirement is seen.
+  // Only registered samples are used, which keeps the scheduler's idle outputs off the free path.
+  always_comb begin
+    idle_stable = '1;
+    for (int d = 0; d < IDLE_DELAY; d++) idle_stable &= idle_d_q[d];
+  end
+
+  // LAUNCH CHECK
+  logic launch_invalid;
+  logic launch_no_fit;
+  warp_cnt_t need_warps;
+  logic [GRAN_CNT_W-1:0] need_grans;
+  logic [SMEM_CNT_W-1:0] need_smem;
+  logic [WARP_CNT_W-1:0] warps_per_part;
+  logic [WARP_CNT_W+GRAN_CNT_W-1:0] grans_per_part;
+  logic [17:0] smem_rounded;
+  logic [THREAD_W:0] threads_rounded;
+
+  assign launch_invalid = (launch_i.pc[1:0] != 2'b00) || (launch_i.threads == '0) ||
+      (launch_i.threads > THREAD_W'(MAX_THREADS)) || (launch_i.regs[2:0] != 3'b000) ||
+      (launch_i.regs < 7'd8) || (launch_i.regs > 7'(MAX_REGS)) ||
+      (launch_i.smem_bytes > 17'(65536));
+
+  assign threads_rounded = {1'b0, launch_i.threads} + (THREAD_W + 1)'(WARP_SIZE - 1);
+  assign smem_rounded = {1'b0, launch_i.smem_bytes} + 18'(SMEM_GRANULE - 1);
+  assign need_warps = WARP_CNT_W'(threads_rounded >> 5);
+  assign need_grans = GRAN_CNT_W'(launch_i.regs >> 3);
+  assign need_smem = SMEM_CNT_W'(smem_rounded >> 10);
+
+  always_comb begin
+    warps_per_part = need_warps;
+    if (NUM_PARTITIONS > 1) warps_per_part = (need_warps + 1'b1) >> 1;
+    grans_per_part = warps_per_part * need_grans;
+  end
+
+  // A CTA whose warps need more granules than one partition holds can never fit either.
+  assign launch_no_fit = ((smem_rounded >> 10) > 18'(SMEM_GRANULES)) ||
+      ((threads_rounded >> 5) > (THREAD_W + 1)'(NUM_WARPS)) ||
+      (grans_per_part > (WARP_CNT_W + GRAN_CNT_W)'(REG_GRANULES));
+
+  // DONE QUEUE
+  done_t done_fifo_q[DONE_DEPTH];
+  logic [DONE_PTR_W-1:0] done_head_q;
+  logic [DONE_PTR_W-1:0] done_tail_q;
+  logic [DONE_PTR_W:0] done_count_q;
+  logic done_push;
+  done_t done_push_data;
+  logic done_pop;
+  logic done_full;
+
+  assign done_full = (done_count_q == (DONE_PTR_W + 1)'(DONE_DEPTH));
+  assign done_pop = done_valid_o && done_ready_i;
+  // gated by reset so that nothing is offered before the first clock edge in reset
+  assign done_valid_o = rst_ni && (done_count_q != '0);
+  assign done_o = done_fifo_q[done_head_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      done_head_q  <= '0;
+      done_tail_q  <= '0;
+      done_count_q <= '0;
+    end else begin
+      if (done_push) done_tail_q <= done_tail_q + 1'b1;
+      if (done_pop) done_head_q <= done_head_q + 1'b1;
+      done_count_q <= done_count_q + (DONE_PTR_W + 1)'(done_push) - (DONE_PTR_W + 1)'(done_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_push) done_fifo_q[done_tail_q] <= done_push_data;
+  end
+
+  // COMPLETION
+  logic [NUM_CTAS-1:0] cta_all_idle;
+  logic [NUM_CTAS-1:0] cta_ready;
+  logic free_valid;
+  cta_slot_t free_cta;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTAS; c++) begin
+      cta_all_idle[c] = 1'b1;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (warp_live_q[w] && warp_cta_q[w] == cta_slot_t'(c) && !idle_stable[w]) begin
+          cta_all_idle[c] = 1'b0;
+        end
+      end
+      cta_ready[c] = cta_live_q[c] && cta_all_idle[c] &&
+          (trapped_q[c] ? (abort_age_q[c] == 2'(ABORT_SETTLE)) :
+                          (cta_finished_q[c] == cta_warps_q[c]));
+    end
+  end
+
+  always_comb begin
+    free_cta = '0;
+    for (int c = NUM_CTAS - 1; c >= 0; c--) begin
+      if (cta_ready[c]) free_cta = cta_slot_t'(c);
+    end
+  end
+
+  assign free_valid = (|cta_ready) && !done_full;
+
+  // LAUNCH SEQUENCER
+  launch_state_e state_q;
+  launch_t desc_q;
+  warp_cnt_t desc_warps_q;
+  logic [GRAN_CNT_W-1:0] desc_grans_q;
+  logic [SMEM_CNT_W-1:0] desc_smem_q;
+  logic [PART_W-1:0] start_part_q;
+  cta_slot_t new_cta_q;
+  logic retry_q;
+  logic [SMEM_GRANULES-1:0] smem_ok_q;
+  logic [SMEM_IDX_W-1:0] smem_base_q;
+  logic [SMEM_GRANULES-1:0] smem_take_q;
+  warp_cnt_t step_q;  // warp being placed or initialized
+  warp_id_t list_slot_q[NUM_WARPS];
+  granule_t list_base_q[NUM_WARPS];
+  logic [NUM_WARPS-1:0] work_warp_free_q;
+  logic [REG_GRANULES-1:0] work_gran_free_q[NUM_PARTITIONS];
+  logic [NUM_WARPS-1:0] take_warp_q;
+  logic [REG_GRANULES-1:0] take_gran_q[NUM_PARTITIONS];
+
+  logic gate_open;
+  logic reject;
+  logic start;
+  logic commit;
+
+  assign gate_open = ctrl.enable && !ctrl.icache_busy;
+  assign reject = (state_q == LAUNCH_IDLE) && launch_valid_i && gate_open &&
+      (launch_invalid || launch_no_fit) && !free_valid && !done_full;
+  assign start = (state_q == LAUNCH_IDLE) && launch_valid_i && gate_open && !launch_invalid &&
+      !launch_no_fit && retry_q && (|cta_free_q);
+  assign commit = (state_q == LAUNCH_COMMIT) && gate_open;
+  assign launch_ready_o = rst_ni && (reject || commit);
+
+  // first free CTA slot
+  cta_slot_t cta_pick;
+
+  always_comb begin
+    cta_pick = '0;
+    for (int c = NUM_CTAS - 1; c >= 0; c--) begin
+      if (cta_free_q[c]) cta_pick = cta_slot_t'(c);
+    end
+  end
+
+  // partition with fewer resident warps
+  logic [PART_W-1:0] start_part;
+
+  if (NUM_PARTITIONS > 1) begin : g_two_parts
+    logic [LWARP_W:0] busy_count[2];
+
+    always_comb begin
+      for (int p = 0; p < 2; p++) begin
+        busy_count[p] = '0;
+        for (int l = 0; l < WARPS_PER_PARTITION; l++) begin
+          busy_count[p] += (LWARP_W + 1)'(!warp_free_q[l*2+p]);
+        end
+      end
+      start_part = PART_W'(busy_count[1] < busy_count[0]);
+    end
+  end else begin : g_one_part
+    assign start_part = '0;
+  end
+
+  // shared-memory first fit
+  logic [SMEM_GRANULES-1:0] smem_ok;
+  logic [SMEM_IDX_W-1:0] smem_first;
+  logic [SMEM_GRANULES-1:0] smem_take;
+
+  sct_dispatch_fit #(
+      .N      (SMEM_GRANULES),
+      .MAX_LEN(SMEM_GRANULES)
+  ) u_smem_fit (
+      .free_i(smem_free_q),
+      .len_i (desc_smem_q),
+      .ok_o  (smem_ok)
+  );
+
+  always_comb begin
+    smem_first = '0;
+    for (int g = SMEM_GRANULES - 1; g >= 0; g--) begin
+      if (smem_ok_q[g]) smem_first = SMEM_IDX_W'(g);
+    end
+    smem_take = '0;
+    for (int g = 0; g < SMEM_GRANULES; g++) begin
+      smem_take[g] = (g >= int'(smem_first)) && (g < int'(smem_first) + int'(desc_smem_q));
+    end
+  end
+
+  // warp slot and register granules of the warp being placed
+  logic [PART_W-1:0] step_part;
+  logic [REG_GRANULES-1:0] gran_ok[NUM_PARTITIONS];
+  logic [NUM_PARTITIONS-1:0] place_found;
+  lwarp_id_t place_local[NUM_PARTITIONS];
+  granule_t place_base[NUM_PARTITIONS];
+  logic [REG_GRANULES-1:0] place_grans[NUM_PARTITIONS];
+
+  assign step_part = (NUM_PARTITIONS > 1) ? PART_W'(start_part_q ^ step_q[0]) : '0;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_place
+    sct_dispatch_fit #(
+        .N      (REG_GRANULES),
+        .MAX_LEN(8)
+    ) u_gran_fit (
+        .free_i(work_gran_free_q[p]),
+        .len_i (desc_grans_q),
+        .ok_o  (gran_ok[p])
+    );
+
+    always_comb begin
+      logic slot_found;
+      slot_found = 1'b0;
+      place_local[p] = '0;
+      for (int l = WARPS_PER_PARTITION - 1; l >= 0; l--) begin
+        if (work_warp_free_q[l*NUM_PARTITIONS+p]) begin
+          place_local[p] = lwarp_id_t'(l);
+          slot_found = 1'b1;
+        end
+      end
+      place_base[p] = '0;
+      for (int g = REG_GRANULES - 1; g >= 0; g--) begin
+        if (gran_ok[p][g]) place_base[p] = granule_t'(g);
+      end
+      place_found[p] = slot_found && (|gran_ok[p]);
+      for (int g = 0; g < REG_GRANULES; g++) begin
+        place_grans[p][g] = (g >= int'(place_base[p])) &&
+            (g < int'(place_base[p]) + int'(desc_grans_q));
+      end
+    end
+  end
+
+  warp_id_t place_slot;
+
+  assign place_slot = global_of(int'(step_part), place_local[step_part]);
+
+  // sequencer state
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= LAUNCH_IDLE;
+      step_q  <= '0;
+      retry_q <= 1'b1;
+    end else begin
+      // a closed gate at commit retries at once; a failed search waits for a free
+      if (free_valid || launch_ready_o || (state_q == LAUNCH_COMMIT && !commit)) retry_q <= 1'b1;
+      else if (start) retry_q <= 1'b0;
+
+      unique case (state_q)
+        LAUNCH_IDLE: if (start) state_q <= LAUNCH_SMEM;
+        LAUNCH_SMEM: state_q <= LAUNCH_SMEM_PICK;
+        LAUNCH_SMEM_PICK: begin
+          step_q <= '0;
+          if (desc_smem_q != '0 && smem_ok_q == '0) state_q <= LAUNCH_IDLE;
+          else state_q <= LAUNCH_WARPS;
+        end
+        LAUNCH_WARPS: begin
+          if (!place_found[step_part]) begin
+            state_q <= LAUNCH_IDLE;
+          end else if (step_q + 1'b1 == desc_warps_q) begin
+            state_q <= LAUNCH_COMMIT;
+          end
+          step_q <= step_q + 1'b1;
+        end
+        LAUNCH_COMMIT: begin
+          step_q <= '0;
+          if (commit) state_q <= LAUNCH_INIT;
+          else state_q <= LAUNCH_IDLE;
+        end
+        LAUNCH_INIT: begin
+          step_q <= step_q + 1'b1;
+          if (step_q + 1'b1 == desc_warps_q) state_q <= LAUNCH_IDLE;
+        end
+        default: state_q <= LAUNCH_IDLE;
+      endcase
+    end
+  end
+
+  // attempt data
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      desc_q <= launch_i;
+      desc_warps_q <= need_warps;
+      desc_grans_q <= need_grans;
+      desc_smem_q <= need_smem;
+      start_part_q <= start_part;
+      new_cta_q <= cta_pick;
+      work_warp_free_q <= warp_free_q;
+      work_gran_free_q <= gran_free_q;
+      take_warp_q <= '0;
+      for (int p = 0; p < NUM_PARTITIONS; p++) take_gran_q[p] <= '0;
+    end
+    if (state_q == LAUNCH_SMEM) smem_ok_q <= smem_ok;
+    if (state_q == LAUNCH_SMEM_PICK) begin
+      smem_base_q <= smem_first;
+      smem_take_q <= (desc_smem_q == '0) ? '0 : smem_take;
+    end
+    if (state_q == LAUNCH_WARPS && place_found[step_part]) begin
+      list_slot_q[step_q[WARP_W-1:0]] <= place_slot;
+      list_base_q[step_q[WARP_W-1:0]] <= place_base[step_part];
+      work_warp_free_q[place_slot] <= 1'b0;
+      take_warp_q[place_slot] <= 1'b1;
+      work_gran_free_q[step_part] <= work_gran_free_q[step_part] & ~place_grans[step_part];
+      take_gran_q[step_part] <= take_gran_q[step_part] | place_grans[step_part];
+    end
+  end
+
+  // WARP INIT
+  logic init_valid;
+  warp_id_t init_slot;
+  warp_id_t init_step;
+  logic init_last;
+  lane_mask_t init_mask;
+
+  assign init_valid = (state_q == LAUNCH_INIT);
+  assign init_step  = step_q[WARP_W-1:0];
+  assign init_slot  = list_slot_q[init_step];
+  assign init_last  = (step_q + 1'b1 == desc_warps_q);
+
+  always_comb begin
+    init_mask = '1;
+    if (init_last && desc_q.threads[4:0] != '0)
+      init_mask = (lane_mask_t'(1) << desc_q.threads[4:0]) - 1'b1;
+  end
+
+  assign warp_ctl.init_valid = init_valid;
+  assign warp_ctl.init_warp = init_slot;
+  assign warp_ctl.init_pc = desc_q.pc;
+  assign warp_ctl.init_mask = init_mask;
+  assign warp_ctl.init_regs = desc_q.regs;
+  assign warp_ctl.init_reg_base = list_base_q[init_step];
+  assign warp_ctl.abort = abort_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_valid) begin
+      ctx_q[init_slot].cta <= desc_q.cta;
+      ctx_q[init_slot].cta_threads <= desc_q.threads;
+      ctx_q[init_slot].warp_in_cta <= 5'(step_q);
+      ctx_q[init_slot].param <= desc_q.param;
+      ctx_q[init_slot].smem_base <= SMEM_ADDR_W'(smem_base_q) << 10;
+      ctx_q[init_slot].smem_bytes <= SMEM_ADDR_W'(desc_q.smem_bytes);
+      ctx_q[init_slot].regs <= desc_q.regs;
+      ctx_q[init_slot].reg_base <= list_base_q[init_step];
+      ctx_q[init_slot].cta_slot <= new_cta_q;
+      ctx_q[init_slot].launch_mask <= init_mask;
+      warp_cta_q[init_slot] <= new_cta_q;
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_ctx
+    assign ctx.ctx[w] = ctx_q[w];
+  end
+
+  // TRAP INTAKE
+  logic [NUM_TRAP_SRC-1:0] trap_in_valid;
+  warp_id_t trap_in_warp[NUM_TRAP_SRC];
+  done_t trap_in_info[NUM_TRAP_SRC];
+  logic [NUM_TRAP_SRC-1:0] trap_valid_q;
+  warp_id_t trap_warp_q[NUM_TRAP_SRC];
+  done_t trap_info_in_q[NUM_TRAP_SRC];
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_trap_src
+    assign trap_in_valid[2*p] = trap_sched[p].valid;
+    assign trap_in_warp[2*p] = trap_sched[p].warp;
+    assign trap_in_info[2*p] = '{
+            cta: '0,
+            status: DONE_TRAP,
+            warp: '0,
+            mask: trap_sched[p].mask,
+            pc: trap_sched[p].pc,
+            cause: trap_sched[p].cause
+        };
+    assign trap_in_valid[2*p+1] = trap_alu[p].valid;
+    assign trap_in_warp[2*p+1] = trap_alu[p].warp;
+    assign trap_in_info[2*p+1] = '{
+            cta: '0,
+            status: DONE_TRAP,
+            warp: '0,
+            mask: trap_alu[p].mask,
+            pc: trap_alu[p].pc,
+            cause: trap_alu[p].cause
+        };
+  end
+
+  assign trap_in_valid[NUM_TRAP_SRC-1] = trap_lsu.valid;
+  assign trap_in_warp[NUM_TRAP_SRC-1] = trap_lsu.warp;
+  assign trap_in_info[NUM_TRAP_SRC-1] = '{
+          cta: '0,
+          status: DONE_TRAP,
+          warp: '0,
+          mask: trap_lsu.mask,
+          pc: trap_lsu.pc,
+          cause: trap_lsu.cause
+      };
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) trap_valid_q <= '0;
+    else trap_valid_q <= trap_in_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+      trap_warp_q[s] <= trap_in_warp[s];
+      trap_info_in_q[s] <= trap_in_info[s];
+    end
+  end
+
+  // The lowest warp index within a CTA wins, and the lowest source between equal warps.
+  logic [NUM_TRAP_SRC-1:0] trap_live;
+  cta_slot_t trap_cta[NUM_TRAP_SRC];
+  logic [4:0] trap_order[NUM_TRAP_SRC];
+  logic [NUM_TRAP_SRC-1:0] trap_wins;
+
+  always_comb begin
+    for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+      trap_cta[s]   = warp_cta_q[trap_warp_q[s]];
+      trap_order[s] = ctx_q[trap_warp_q[s]].warp_in_cta;
+      trap_live[s]  = trap_valid_q[s] && warp_live_q[trap_warp_q[s]] && !trapped_q[trap_cta[s]];
+    end
+    for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+      trap_wins[s] = trap_live[s];
+      for (int o = 0; o < NUM_TRAP_SRC; o++) begin
+        if (o != s && trap_live[o] && trap_cta[o] == trap_cta[s] &&
+            (trap_order[o] < trap_order[s] || (trap_order[o] == trap_order[s] && o < s))) begin
+          trap_wins[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // BARRIERS, EXITS AND FINISHED WARPS
+  logic [NUM_PARTITIONS-1:0] bar_in;
+  logic [NUM_PARTITIONS-1:0] exit_in;
+  logic [NUM_PARTITIONS-1:0] finish_in;
+  cta_slot_t bar_cta[NUM_PARTITIONS];
+  cta_slot_t exit_cta[NUM_PARTITIONS];
+  cta_slot_t finish_cta[NUM_PARTITIONS];
+  logic [5:0] bar_in_count[NUM_PARTITIONS];
+  logic [5:0] exit_in_count[NUM_PARTITIONS];
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_cta_in
+    assign bar_in[p] = cta[p].bar_valid;
+    assign exit_in[p] = cta[p].exit_valid;
+    assign finish_in[p] = cta[p].finish_valid;
+    assign bar_cta[p] = warp_cta_q[global_of(p, cta[p].bar_warp)];
+    assign exit_cta[p] = warp_cta_q[global_of(p, cta[p].exit_warp)];
+    assign finish_cta[p] = warp_cta_q[global_of(p, cta[p].finish_warp)];
+    assign bar_in_count[p] = cta[p].bar_count;
+    assign exit_in_count[p] = cta[p].exit_count;
+  end
+
+  thread_cnt_t threads_next[NUM_CTAS];
+  thread_cnt_t arrived_next[NUM_CTAS];
+  warp_cnt_t finished_next[NUM_CTAS];
+  logic [NUM_CTAS-1:0] bar_done;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTAS; c++) begin
+      threads_next[c]  = cta_threads_q[c];
+      arrived_next[c]  = bar_arrived_q[c];
+      finished_next[c] = cta_finished_q[c];
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        if (exit_in[p] && exit_cta[p] == cta_slot_t'(c)) begin
+          threads_next[c] -= THREAD_W'(exit_in_count[p]);
+        end
+        if (bar_in[p] && bar_cta[p] == cta_slot_t'(c)) begin
+          arrived_next[c] += THREAD_W'(bar_in_count[p]);
+        end
+        if (finish_in[p] && finish_cta[p] == cta_slot_t'(c)) finished_next[c] += 1'b1;
+      end
+      bar_done[c] = cta_live_q[c] && (arrived_next[c] != '0) && (arrived_next[c] == threads_next[c]);
+    end
+  end
+
+  logic [NUM_WARPS-1:0] bar_release_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bar_release_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        bar_release_q[w] <= warp_live_q[w] && bar_done[warp_cta_q[w]];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_release
+    for (genvar l = 0; l < WARPS_PER_PARTITION; l++) begin : g_local
+      assign cta[p].bar_release[l] = bar_release_q[l*NUM_PARTITIONS+p];
+    end
+  end
+
+  // CTA TABLE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cta_live_q <= '0;
+      trapped_q  <= '0;
+      for (int c = 0; c < NUM_CTAS; c++) abort_age_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTAS; c++) begin
+        if (trapped_q[c] && abort_age_q[c] != 2'(ABORT_SETTLE))
+          abort_age_q[c] <= abort_age_q[c] + 1'b1;
+      end
+      for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+        if (trap_wins[s]) begin
+          trapped_q[trap_cta[s]]   <= 1'b1;
+          abort_age_q[trap_cta[s]] <= '0;
+        end
+      end
+      if (init_valid && init_last) cta_live_q[new_cta_q] <= 1'b1;
+      if (commit) trapped_q[new_cta_q] <= 1'b0;
+      if (free_valid) begin
+        cta_live_q[free_cta] <= 1'b0;
+        trapped_q[free_cta]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CTAS; c++) begin
+      cta_threads_q[c]  <= threads_next[c];
+      bar_arrived_q[c]  <= bar_done[c] ? '0 : arrived_next[c];
+      cta_finished_q[c] <= finished_next[c];
+    end
+    for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+      if (trap_wins[s]) begin
+        trap_info_q[trap_cta[s]] <= trap_info_in_q[s];
+        trap_info_q[trap_cta[s]].warp <= trap_order[s];
+      end
+    end
+    if (commit) begin
+      cta_index_q[new_cta_q] <= desc_q.cta;
+      cta_warps_q[new_cta_q] <= desc_warps_q;
+      cta_finished_q[new_cta_q] <= '0;
+      cta_threads_q[new_cta_q] <= desc_q.threads;
+      bar_arrived_q[new_cta_q] <= '0;
+    end
+  end
+
+  // WARP TABLE
+  logic [NUM_CTAS-1:0] trap_new;
+
+  always_comb begin
+    trap_new = '0;
+    for (int s = 0; s < NUM_TRAP_SRC; s++) begin
+      if (trap_wins[s]) trap_new[trap_cta[s]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      warp_live_q <= '0;
+      abort_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (warp_live_q[w] && trap_new[warp_cta_q[w]]) abort_q[w] <= 1'b1;
+        if (free_valid && warp_live_q[w] && warp_cta_q[w] == free_cta) warp_live_q[w] <= 1'b0;
+      end
+      if (init_valid) begin
+        warp_live_q[init_slot] <= 1'b1;
+        abort_q[init_slot] <= trapped_q[new_cta_q] || trap_new[new_cta_q];
+      end
+    end
+  end
+
+  // RESOURCE BITMAPS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cta_free_q  <= '1;
+      warp_free_q <= '1;
+      smem_free_q <= '1;
+      for (int p = 0; p < NUM_PARTITIONS; p++) gran_free_q[p] <= '1;
+    end else begin
+      if (commit) begin
+        cta_free_q[new_cta_q] <= 1'b0;
+        warp_free_q <= warp_free_q & ~take_warp_q;
+        smem_free_q <= smem_free_q & ~smem_take_q;
+        for (int p = 0; p < NUM_PARTITIONS; p++) gran_free_q[p] <= gran_free_q[p] & ~take_gran_q[p];
+      end
+      if (free_valid) begin
+        cta_free_q[free_cta] <= 1'b1;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (warp_live_q[w] && warp_cta_q[w] == free_cta) warp_free_q[w] <= 1'b1;
+        end
+        for (int g = 0; g < SMEM_GRANULES; g++) begin
+          if (!smem_free_q[g] && smem_owner_q[g] == free_cta) smem_free_q[g] <= 1'b1;
+        end
+        for (int p = 0; p < NUM_PARTITIONS; p++) begin
+          for (int g = 0; g < REG_GRANULES; g++) begin
+            if (!gran_free_q[p][g] && gran_owner_q[p][g] == free_cta) gran_free_q[p][g] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      for (int g = 0; g < SMEM_GRANULES; g++) begin
+        if (smem_take_q[g]) smem_owner_q[g] <= new_cta_q;
+      end
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        for (int g = 0; g < REG_GRANULES; g++) begin
+          if (take_gran_q[p][g]) gran_owner_q[p][g] <= new_cta_q;
+        end
+      end
+    end
+  end
+
+  // REPORTS
+  always_comb begin
+    done_push = free_valid || reject;
+    done_push_data = '0;
+    if (free_valid) begin
+      done_push_data.cta = cta_index_q[free_cta];
+      done_push_data.status = DONE_OK;
+      if (trapped_q[free_cta]) done_push_data = trap_info_q[free_cta];
+      done_push_data.cta = cta_index_q[free_cta];
+    end else begin
+      done_push_data.cta = launch_i.cta;
+      done_push_data.status = DONE_REJECT;
+      done_push_data.cause = launch_invalid ? CAUSE_LAUNCH_INVALID : CAUSE_LAUNCH_NO_FIT;
+    end
+  end
+
+  // STATUS
+  logic [4:0] resident_ctas_q;
+  logic [5:0] resident_warps_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      resident_ctas_q  <= '0;
+      resident_warps_q <= '0;
+    end else begin
+      resident_ctas_q <= resident_ctas_q + 5'(commit) - 5'(free_valid);
+      resident_warps_q <= resident_warps_q + (commit ? 6'(desc_warps_q) : 6'd0) -
+          (free_valid ? 6'(cta_warps_q[free_cta]) : 6'd0);
+    end
+  end
+
+  assign status.resident_ctas = resident_ctas_q;
+  assign status.resident_warps = resident_warps_q;
+  assign status.idle = (resident_ctas_q == '0) && !done_valid_o;
+  assign status.trap_valid = done_pop && (done_o.status == DONE_TRAP);
+  assign status.trap = done_o;
+
+endmodule
