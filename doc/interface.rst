@@ -193,7 +193,9 @@ Launches
 A descriptor is checked in the cycle it is offered. It is invalid when the entry PC is not a
 multiple of 4, the thread count is 0 or above 1024, R is not one of 8, 16, ..., 64, or the
 shared-memory size is above 65536. It never fits when it needs more shared memory than the
-build has, or more warps, or more register granules for one warp than a partition has. Either
+build has, more warps than the build has, or more register granules in one partition than the
+partition has (its warps are spread evenly over the partitions, so a partition takes
+ceil(warps / partitions) x R/8 granules). Either
 case is taken at once (``launch_ready_o`` high) and answered with a report of status 2, cause
 13 (invalid) or 14 (never fits), and nothing runs. An invalid descriptor is reported as 13 even
 if it would also never fit.
@@ -206,7 +208,8 @@ of these free at once, and is then taken:
 - R / 8 register granules for each warp, contiguous within the warp's partition;
 - ceil(shared bytes / 1024) shared-memory granules of 1 KB, contiguous.
 
-Launches are taken in order. A held descriptor blocks the ones behind it. While the control
+Launches are taken in order. A held descriptor blocks the ones behind it. Allocation takes a
+few cycles plus one cycle per warp, so a 32-warp CTA starts about 70 cycles after it is taken. While the control
 register's enable bit is clear, or an instruction-cache invalidation is in progress, no
 descriptor is taken (the validity check of an offered descriptor still waits).
 
@@ -220,8 +223,8 @@ Completion and traps
 A CTA completes when every thread has exited and every load, store and atomic of its
 threads has retired (a store retires at its write response). Its resources are then freed and
 a report of status 0 is sent. Reports are sent in the order in which CTAs finish and may
-differ from launch order. A report that is not taken holds the next one, but the core keeps
-running.
+differ from launch order. Up to four reports wait in the core, and a report that is not taken
+holds the next one, but the core keeps running until the queue is full. Then completions wait.
 
 The first trap in a CTA aborts it. Its warps stop issuing, its in-flight instructions and
 memory requests are allowed to finish, and then its resources are freed and a report of
@@ -642,12 +645,12 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
    * - 0x008
      - STATUS
      - RO
-     - [0] idle (no resident CTA and no report waiting), [1] icache invalidation in progress,
+     - [0] idle (no resident CTA and no report waiting), [1] instruction-cache invalidation in progress,
        [12:8] resident CTAs, [21:16] resident warps
    * - 0x010
      - TRAP_CTA
      - RO
-     - CTA index of the last trap report
+     - CTA index of the last trap report, updated when the report is taken
    * - 0x014
      - TRAP_INFO
      - RO

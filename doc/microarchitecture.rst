@@ -28,11 +28,21 @@ Launch and abort (``sct_warp_ctl_if``)
   replayed, and the LSU sends the instruction's final writeback once the lines it has already
   accepted are done. The instruction therefore retires once, and only after nothing of it can
   still write a register.
+- Every unit reports a trap no later than the retirement of the trapping instruction. Dispatch
+  frees a CTA only after every warp has been seen idle in three consecutive cycles, and for a
+  trap at least three cycles after abort rises.
 - Dispatch frees a CTA only when every one of its warps is idle (``warp_idle_o`` of its
   scheduler: nothing issued and not retired, no replay entry) and, for a completion, finished.
 
 Fetch to scheduler (``sct_ibuf_if``)
 ------------------------------------
+
+- Fetch has three stages (pick, tag and data read, decode) and then writes the buffer. It keeps
+  one packet in flight per warp. Tag lookups wait while a refill beat writes the single-port
+  data RAM. A refill's victim way is invalidated when the refill is allocated, and a way being
+  refilled is never chosen.
+- Only the warps that waited on an errored refill get a fetch-fault entry. The line is not
+  installed, so a later fetch refills it again.
 
 - ``head_valid[l]`` and ``head[l]`` show the oldest buffered instruction of local warp ``l``
   with its PC and the group mask it was fetched under. ``pop`` for ``pop_warp`` removes it at
@@ -140,3 +150,14 @@ Writeback and retire classes
    * - FENCE
      - other
      - when the fence has completed in the L1D
+
+Memories held in flops
+----------------------
+
+Arrays over 4,096 bits sit behind the RAM wrapper, with these exceptions, each read by many
+consumers in one cycle:
+
+- the cache tags and valid bits (a lookup and an invalidation can meet in one cycle);
+- the warp context table in dispatch (5,280 bits in the Large build), which the ALUs and the LSU
+  read for any warp at once;
+- the per-warp thread state masks and convergence barriers, which selection reads whole.
