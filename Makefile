@@ -16,11 +16,11 @@ KNOWN_ISSUES := dv/known_issues.txt
 # Tool-specific targets: elab, synthesis and the second simulator.
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants model clean
+.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants formal formal-long model clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -51,6 +51,30 @@ top:
 # MUTANTS
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+
+# FORMAL
+# Each entry is <folder>:<task>; the bounded latency task of sct_converge runs outside CI.
+FORMAL_JOBS := converge:conserve converge:progress opc:
+FORMAL_LONG_JOBS := converge:latency
+SBY ?= sby
+
+formal:
+	@$(MAKE) --no-print-directory formal-run FORMAL_LIST="$(FORMAL_JOBS)"
+
+formal-long:
+	@$(MAKE) --no-print-directory formal-run FORMAL_LIST="$(FORMAL_LONG_JOBS)"
+
+formal-run:
+	@mkdir -p $(BUILD)/formal
+	@for job in $(FORMAL_LIST); do \
+	  folder=$${job%%:*}; task=$${job#*:}; \
+	  sby_file=$$(cd formal/$$folder && ls *.sby); \
+	  work=$(abspath $(BUILD))/formal/$$folder$${task:+_$$task}; \
+	  rm -rf $$work; \
+	  echo "formal $$folder $$task"; \
+	  (cd formal/$$folder && $(SBY) -f -d $$work $$sby_file $$task) > $$work.log 2>&1 || { tail -20 $$work.log; exit 1; }; \
+	  grep -q "DONE (PASS" $$work.log || { tail -20 $$work.log; exit 1; }; \
+	done
 
 # PROTOCOL MODELS (outside CI)
 model:
