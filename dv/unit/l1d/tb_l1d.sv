@@ -1,0 +1,954 @@
+// Unit testbench of the L1D against a versioned memory, an AXI slave and an atomic-port model.
+module tb_l1d;
+
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+  import sct_mem_pkg::*;
+
+  localparam int unsigned NLINES = 256;
+  localparam int unsigned NWORDS = NLINES * WORDS;
+  localparam logic [31:0] BASE = 32'h8000_0000;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned RESET_CYCLE = 15000;
+  localparam int unsigned DRAIN_LIMIT = 20000;
+  localparam int unsigned TAGS = 64;
+  localparam int unsigned ID_SLOTS = 64;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT
+  sct_dmem_if dmem ();
+  sct_refill_if refill ();
+  sct_axi_if axi ();
+  sct_atom_if atom ();
+  sct_perf_mem_if perf ();
+
+  sct_l1d u_dut (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .dmem  (dmem),
+      .refill(refill),
+      .axi   (axi),
+      .atom  (atom),
+      .perf  (perf)
+  );
+
+  // CHECKING HELPERS
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic bit line_in_range(input logic [31:0] addr);
+    return (addr >= BASE) && (addr < BASE + NLINES * LINE_BYTES);
+  endfunction
+
+  function automatic int line_idx(input logic [31:0] addr);
+    return int'((addr - BASE) >> 7);
+  endfunction
+
+  // Error injection by address: reads of these lines fail on one beat, writes and atomics fail.
+  function automatic logic [BEATS-1:0] read_err(input int idx);
+    if ((idx == 5) || (idx == 29)) return 4'b0001 << (idx % 4);
+    if (idx == 40) return 4'b1001;
+    return '0;
+  endfunction
+
+  function automatic bit write_err(input int idx);
+    return (idx == 11) || (idx == 37);
+  endfunction
+
+  function automatic bit atom_err(input int idx);
+    return idx == 13;
+  endfunction
+
+  // VERSIONED MEMORY
+  logic [31:0] vers       [NWORDS]                                                        [$];
+  int          op_ver     [longint];  // {op sequence, word} to the version its write made
+  int          last_op    [NWORDS];  // latest accepted store or atomic touching the word
+  int          fence_floor[NWORDS];
+  int          op_seq;
+
+  function automatic logic [31:0] mem_now(input int w);
+    return vers[w][vers[w].size()-1];
+  endfunction
+
+  task automatic mem_write(input int w, input logic [31:0] value);
+    vers[w].push_back(value);
+  endtask
+
+  function automatic bit legal_value(input int w, input int floor_ver, input logic [31:0] value);
+    for (int v = floor_ver; v < vers[w].size(); v++) begin
+      if (vers[w][v] == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Floor of a word for a load accepted now, as a version index, or -1 when its write is pending.
+  function automatic int floor_of(input int w);
+    int floor_ver;
+
+    floor_ver = fence_floor[w];
+    if (last_op[w] >= 0) begin
+      longint key;
+
+      key = longint'(last_op[w]) * NWORDS + w;
+      if (!op_ver.exists(key)) return -1 - last_op[w];
+      if (op_ver[key] > floor_ver) floor_ver = op_ver[key];
+    end
+    return floor_ver;
+  endfunction
+
+  // OUTSTANDING LOADS
+  bit tag_busy   [TAGS];
+  int tag_line   [TAGS];
+  int tag_floor  [TAGS] [WORDS];
+  int loads_done;
+  int loads_err;
+
+  // STORES IN FLIGHT, in acceptance order
+  typedef struct {
+    int                    seq;
+    int                    line;
+    logic [LINE_BITS-1:0]  wdata;
+    logic [LINE_BYTES-1:0] wstrb;
+    warp_id_t              warp;
+    lane_mask_t            lanes;
+    bit                    last;
+    gen_t                  gen;
+    word_t                 pc;
+    bit                    acked;
+  } store_t;
+
+  store_t st_axi         [     $];  // waiting for the slave to take the burst
+  store_t st_done        [     $];  // burst answered, waiting for the completion
+  int     line_wr_pending[NLINES];
+  int     stores_done;
+
+  // ATOMICS IN FLIGHT
+  typedef struct {
+    int         seq;
+    int         word;
+    amo_op_e    op;
+    word_t      data;
+    warp_id_t   warp;
+    logic [4:0] lane;
+    dmem_tag_t  tag;
+  } atomic_t;
+
+  atomic_t at_port[$];  // accepted by the L1D, not yet on the port
+  typedef struct {
+    atomic_t a;
+    word_t   result;
+    bit      err;
+  } at_result_t;
+  at_result_t        at_expect      [       $];
+  int                line_at_pending[  NLINES];
+  int                atomics_done;
+  int                reservation    [    1024];
+
+  // AXI READ SLAVE
+  bit                rd_active      [ID_SLOTS];
+  int                rd_line        [ID_SLOTS];
+  int                rd_beat        [ID_SLOTS];
+  int                rd_time        [ID_SLOTS];
+  logic       [31:0] rd_snap        [ID_SLOTS] [WORDS];
+  int                refills_done;
+  int                fills_seen;
+
+  // AXI WRITE SLAVE
+  typedef struct {
+    logic [31:0] addr;
+    int          len;
+  } aw_t;
+
+  aw_t                      aw_q         [         $];
+  logic    [AXI_DATA_W-1:0] w_data_q     [         $];
+  logic    [AXI_STRB_W-1:0] w_strb_q     [         $];
+  int                       b_time_q     [         $];
+  bit                       b_err_q      [         $];
+
+  // ATOMIC PORT MODEL
+  atomic_t                  port_q       [         $];
+  int                       port_time_q  [         $];
+
+  // REFILL DRIVER
+  bit                       rf_busy      [NUM_REFILL];
+  int                       rf_line      [NUM_REFILL];
+  int                       rf_beat      [NUM_REFILL];
+
+  // FENCE
+  bit                       fence_busy;
+  int                       fence_wr_seq;
+  int                       fence_at_seq;
+  int                       fences_done;
+  int                       rd_epoch     [  ID_SLOTS];
+  int                       fence_epoch  [  ID_SLOTS];
+  int                       epoch;
+
+  // REQUEST DRIVER
+  typedef struct {
+    dmem_kind_e            kind;
+    int                    line;
+    dmem_tag_t             tag;
+    logic [LINE_BITS-1:0]  wdata;
+    logic [LINE_BYTES-1:0] wstrb;
+    lane_mask_t            lanes;
+    warp_id_t              warp;
+    bit                    last;
+    gen_t                  gen;
+    word_t                 pc;
+    amo_op_e               amo;
+    logic [4:0]            word;
+    logic [4:0]            lane;
+    word_t                 adata;
+  } req_t;
+
+  req_t  retry_q[$];
+  int    retry_time_q[$];
+  bit    req_active;
+  req_t  req_cur;
+  int    refusals[NUM_WAIT_RES];
+  bit    traffic_on;
+  int    hot_base;
+  int    mode;  // 0 mixed, 1 miss storm, 2 store flood, 3 atomic flood
+  int    read_lat;
+  int    write_lat;
+  int    atom_lat;
+
+  task automatic drive_request(input req_t r);
+    dmem.req_valid <= 1'b1;
+    dmem.req_kind  <= r.kind;
+    dmem.req_warp  <= r.warp;
+    dmem.req_line  <= line_addr_t'((BASE + r.line * LINE_BYTES) >> LINE_OFF_W);
+    dmem.req_lanes <= r.lanes;
+    dmem.req_tag   <= r.tag;
+    dmem.req_last  <= r.last;
+    dmem.req_gen   <= r.gen;
+    dmem.req_pc    <= r.pc;
+    dmem.req_wdata <= r.wdata;
+    dmem.req_wstrb <= r.wstrb;
+    dmem.req_amo   <= r.amo;
+    dmem.req_word  <= r.word;
+    dmem.req_lane  <= r.lane;
+    dmem.req_adata <= r.adata;
+  endtask
+
+  function automatic int pick_line();
+    int r;
+
+    r = $urandom_range(0, 99);
+    if ((mode != 1) && (r < 60)) return (hot_base + $urandom_range(0, 7)) % NLINES;
+    if (mode == 1) return $urandom_range(0, NLINES - 1);
+    return (hot_base + $urandom_range(0, 47)) % NLINES;
+  endfunction
+
+  function automatic int free_tag();
+    int start;
+
+    start = $urandom_range(0, TAGS - 1);
+    for (int k = 0; k < TAGS; k++) begin
+      if (!tag_busy[(start+k)%TAGS]) return (start + k) % TAGS;
+    end
+    return -1;
+  endfunction
+
+  function automatic req_t new_request();
+    req_t r;
+    int   pick;
+
+    r.kind = DMEM_LOAD;
+    r.tag = '0;
+    r.wdata = '0;
+    r.wstrb = '0;
+    r.last = 1'b0;
+    r.gen = '0;
+    r.amo = AMO_ADD;
+    r.word = '0;
+    r.lane = '0;
+    r.adata = '0;
+    r.line = pick_line();
+    r.warp = warp_id_t'($urandom_range(0, NUM_WARPS - 1));
+    r.pc = $urandom & 32'hFFFF_FFFC;
+    r.lanes = $urandom;
+    if (r.lanes == '0) r.lanes = 32'h1;
+    pick = $urandom_range(0, 99);
+    case (mode)
+      1: pick = (pick < 92) ? 0 : pick;
+      2: pick = (pick < 80) ? 70 : pick - 80;
+      3: pick = (pick < 60) ? 95 : pick - 60;
+      default: ;
+    endcase
+    if (pick < 62) begin
+      r.kind = DMEM_LOAD;
+    end else if (pick < 90) begin
+      r.kind = DMEM_STORE;
+      r.last = $urandom_range(0, 1);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        r.wdata[b*8+:8] = 8'($urandom);
+        case ($urandom_range(
+            0, 3
+        ))
+          0: r.wstrb[b] = 1'b1;
+          1: r.wstrb[b] = (b / 4) % 5 == $urandom_range(0, 4);
+          default: r.wstrb[b] = 1'b0;
+        endcase
+      end
+      if (r.wstrb == '0) r.wstrb[$urandom_range(0, LINE_BYTES-1)] = 1'b1;
+    end else begin
+      r.kind  = DMEM_ATOMIC;
+      r.amo   = amo_op_e'($urandom_range(0, 10));
+      r.word  = 5'($urandom_range(0, WORDS - 1));
+      r.lane  = 5'($urandom_range(0, 31));
+      r.tag   = dmem_tag_t'($urandom_range(0, 3));
+      r.adata = $urandom;
+      if (r.amo == AMO_LR) r.adata = '0;
+    end
+    return r;
+  endfunction
+
+  // ATOMIC SEMANTICS
+  function automatic word_t amo_new(input amo_op_e op, input word_t old, input word_t src);
+    case (op)
+      AMO_SWAP, AMO_SC: return src;
+      AMO_ADD: return old + src;
+      AMO_XOR: return old ^ src;
+      AMO_AND: return old & src;
+      AMO_OR: return old | src;
+      AMO_MIN: return ($signed(old) < $signed(src)) ? old : src;
+      AMO_MAX: return ($signed(old) > $signed(src)) ? old : src;
+      AMO_MINU: return (old < src) ? old : src;
+      AMO_MAXU: return (old > src) ? old : src;
+      default: return old;
+    endcase
+  endfunction
+
+  // MODEL RESET
+  task automatic model_reset();
+    for (int t = 0; t < TAGS; t++) tag_busy[t] = 1'b0;
+    for (int i = 0; i < ID_SLOTS; i++) rd_active[i] = 1'b0;
+    for (int l = 0; l < NLINES; l++) begin
+      line_wr_pending[l] = 0;
+      line_at_pending[l] = 0;
+    end
+    for (int w = 0; w < NWORDS; w++) begin
+      last_op[w] = -1;
+      fence_floor[w] = 0;
+    end
+    for (int i = 0; i < NUM_REFILL; i++) rf_busy[i] = 1'b0;
+    for (int i = 0; i < 1024; i++) reservation[i] = -1;
+    st_axi.delete();
+    st_done.delete();
+    at_port.delete();
+    at_expect.delete();
+    aw_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    b_time_q.delete();
+    b_err_q.delete();
+    port_q.delete();
+    port_time_q.delete();
+    retry_q.delete();
+    retry_time_q.delete();
+    req_active = 1'b0;
+    fence_busy = 1'b0;
+  endtask
+
+  // PORTS DURING RESET
+  // The reset is synchronous, so the check starts one edge after it is asserted.
+  logic rst_seen = 1'b0;
+
+  always @(posedge clk) begin
+    rst_seen <= !rst_n;
+    if (!rst_n && rst_seen) begin
+      if (axi.ar_valid || axi.aw_valid || axi.w_valid || axi.r_ready || axi.b_ready)
+        fail("AXI master active in reset");
+      if (atom.req_valid || atom.rsp_ready) fail("atomic port active in reset");
+    end
+  end
+
+  // MAIN MODEL
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      dmem.req_valid   <= 1'b0;
+      dmem.fence_valid <= 1'b0;
+      dmem.ld_ready    <= 1'b0;
+      dmem.st_ready    <= 1'b0;
+      axi.ar_ready     <= 1'b0;
+      axi.aw_ready     <= 1'b0;
+      axi.w_ready      <= 1'b0;
+      axi.r_valid      <= 1'b0;
+      axi.b_valid      <= 1'b0;
+      atom.req_ready   <= 1'b0;
+      atom.rsp_valid   <= 1'b0;
+      refill.req_valid <= 1'b0;
+    end else begin
+      // LOAD RESPONSES
+      if (dmem.ld_valid && dmem.ld_ready) begin
+        int t;
+        int idx;
+
+        t = int'(dmem.ld_tag);
+        if (!tag_busy[t]) begin
+          fail($sformatf("load response for idle tag %0d", t));
+        end else begin
+          idx = tag_line[t];
+          if (dmem.ld_err != read_err(idx)) begin
+            fail($sformatf("line %0d error beats %b, expected %b", idx, dmem.ld_err, read_err(idx)
+                 ));
+          end
+          for (int k = 0; k < WORDS; k++) begin
+            int w;
+            int fl;
+            logic [31:0] got;
+            logic [BEATS-1:0] bad;
+
+            bad = read_err(idx);
+            if (bad[k/8]) continue;
+            w  = idx * WORDS + k;
+            fl = tag_floor[t][k];
+            if (fl < 0) begin
+              longint key;
+
+              key = longint'(-1 - fl) * NWORDS + w;
+              if (!op_ver.exists(key)) begin
+                fail($sformatf("line %0d word %0d answered before its own write landed", idx, k));
+                continue;
+              end
+              fl = op_ver[key];
+            end
+            got = dmem.ld_data[k*32+:32];
+            if (!legal_value(w, fl, got)) begin
+              fail($sformatf(
+                   "line %0d word %0d: %h is stale or never written (floor %0d of %0d, now %h)",
+                   idx,
+                   k,
+                   got,
+                   fl,
+                   vers[w].size(),
+                   mem_now(
+                       w
+                   )
+                   ));
+            end
+          end
+          tag_busy[t] = 1'b0;
+          loads_done++;
+          if (read_err(idx) != '0) loads_err++;
+        end
+      end
+      dmem.ld_ready <= ($urandom_range(0, 9) != 0);
+
+      // STORE COMPLETIONS
+      if (dmem.st_valid && dmem.st_ready) begin
+        if (st_done.size() == 0 || !st_done[0].acked) begin
+          fail("store completion without an answered burst");
+        end else begin
+          store_t s;
+
+          s = st_done.pop_front();
+          if ((dmem.st_warp != s.warp) || (dmem.st_lanes != s.lanes) || (dmem.st_last != s.last) ||
+              (dmem.st_gen != s.gen) || (dmem.st_pc != s.pc))
+            fail("store completion fields differ from the request");
+          if (dmem.st_err != write_err(s.line)) fail("store completion error flag wrong");
+          stores_done++;
+        end
+      end
+      dmem.st_ready <= ($urandom_range(0, 7) != 0);
+
+      // ATOMIC COMPLETIONS
+      if (dmem.at_valid) begin
+        if (at_expect.size() == 0) begin
+          fail("atomic completion with nothing outstanding");
+        end else begin
+          at_result_t e;
+
+          e = at_expect.pop_front();
+          if ((dmem.at_tag != e.a.tag) || (dmem.at_lane != e.a.lane) || (dmem.at_err != e.err) ||
+              (!e.err && (dmem.at_data != e.result)))
+            fail($sformatf(
+                 "atomic completion %h/%0d differs from %h/%0d",
+                 dmem.at_data,
+                 dmem.at_err,
+                 e.result,
+                 e.err
+                 ));
+          atomics_done++;
+        end
+      end
+
+      // FENCE
+      if (dmem.fence_done) begin
+        if (!fence_busy) fail("fence done without a fence");
+        foreach (st_axi[i]) if (st_axi[i].seq < fence_wr_seq) fail("fence ended before a write");
+        foreach (st_done[i]) begin
+          if (!st_done[i].acked && (st_done[i].seq < fence_wr_seq))
+            fail("fence ended before a write response");
+        end
+        foreach (at_port[i])
+        if (at_port[i].seq < fence_at_seq) fail("fence ended before an atomic");
+        foreach (port_q[i]) begin
+          if (port_q[i].seq < fence_at_seq) fail("fence ended before an atomic response");
+        end
+        for (int i = 0; i < 32; i++) begin
+          if (rd_active[i] && (rd_epoch[i] == fence_epoch[i]))
+            fail($sformatf("fence ended before the refill on ARID %0d", i));
+        end
+        for (int w = 0; w < NWORDS; w++) fence_floor[w] = vers[w].size() - 1;
+        fence_busy = 1'b0;
+        fences_done++;
+      end
+      if (dmem.fence_valid && dmem.fence_ready) begin
+        dmem.fence_valid <= 1'b0;
+        fence_wr_seq = op_seq;
+        fence_at_seq = op_seq;
+        for (int i = 0; i < 32; i++) fence_epoch[i] = rd_active[i] ? rd_epoch[i] : -1;
+      end else if (!fence_busy && traffic_on && ($urandom_range(0, 399) == 0)) begin
+        fence_busy = 1'b1;
+        dmem.fence_valid <= 1'b1;
+      end
+
+      // REQUEST HANDSHAKE
+      if (dmem.req_valid && dmem.req_ready) begin
+        if (dmem.req_refuse) begin
+          refusals[dmem.req_res]++;
+          if (req_cur.kind == DMEM_LOAD) tag_busy[req_cur.tag] = 1'b0;
+          retry_q.push_back(req_cur);
+          retry_time_q.push_back(cycle + $urandom_range(3, 40));
+        end else begin
+          case (req_cur.kind)
+            DMEM_LOAD: begin
+              tag_line[req_cur.tag] = req_cur.line;
+              for (int k = 0; k < WORDS; k++)
+              tag_floor[req_cur.tag][k] = floor_of(req_cur.line * WORDS + k);
+            end
+            DMEM_STORE: begin
+              store_t s;
+
+              s.seq = op_seq;
+              s.line = req_cur.line;
+              s.wdata = req_cur.wdata;
+              s.wstrb = req_cur.wstrb;
+              s.warp = req_cur.warp;
+              s.lanes = req_cur.lanes;
+              s.last = req_cur.last;
+              s.gen = req_cur.gen;
+              s.pc = req_cur.pc;
+              s.acked = 1'b0;
+              for (int k = 0; k < WORDS; k++) begin
+                if (req_cur.wstrb[k*4+:4] != '0) last_op[req_cur.line*WORDS+k] = op_seq;
+              end
+              foreach (rd_active[i]) begin
+                if (rd_active[i] && (rd_line[i] == req_cur.line) && (i < 32))
+                  fail("store accepted while a refill of its line is in flight");
+              end
+              op_seq++;
+              st_axi.push_back(s);
+              line_wr_pending[req_cur.line]++;
+            end
+            default: begin
+              atomic_t a;
+
+              a.seq = op_seq;
+              a.word = req_cur.line * WORDS + int'(req_cur.word);
+              a.op = req_cur.amo;
+              a.data = req_cur.adata;
+              a.warp = req_cur.warp;
+              a.lane = req_cur.lane;
+              a.tag = req_cur.tag;
+              last_op[a.word] = op_seq;
+              foreach (rd_active[i]) begin
+                if (rd_active[i] && (rd_line[i] == req_cur.line) && (i < 32))
+                  fail("atomic accepted while a refill of its line is in flight");
+              end
+              op_seq++;
+              at_port.push_back(a);
+              line_at_pending[req_cur.line]++;
+            end
+          endcase
+        end
+        req_active = 1'b0;
+        dmem.req_valid <= 1'b0;
+      end
+
+      if (!req_active && ($urandom_range(0, 3) != 0)) begin
+        req_t r;
+        bit   have;
+
+        have = 1'b0;
+        if ((retry_q.size() != 0) && (retry_time_q[0] <= cycle)) begin
+          r = retry_q.pop_front();
+          void'(retry_time_q.pop_front());
+          have = 1'b1;
+        end else if (traffic_on) begin
+          r = new_request();
+          have = 1'b1;
+        end
+        if (have && (r.kind == DMEM_LOAD)) begin
+          int t;
+
+          t = free_tag();
+          if (t < 0) have = 1'b0;
+          else begin
+            r.tag = dmem_tag_t'(t);
+            tag_busy[t] = 1'b1;
+          end
+        end
+        if (have) begin
+          req_cur = r;
+          req_active = 1'b1;
+          drive_request(r);
+        end
+      end
+      if (($urandom_range(0, 2999) == 0)) hot_base = $urandom_range(0, NLINES - 1);
+      if ((cycle % 4000) == 0) begin
+        mode = $urandom_range(0, 3);
+        read_lat = (mode == 1) ? 200 : 60;
+        write_lat = (mode == 2) ? 400 : 30;
+        atom_lat = (mode == 3) ? 80 : 20;
+      end
+
+      // EXTERNAL WRITES BEHIND THE CACHE
+      if (traffic_on && ($urandom_range(0, 49) == 0)) begin
+        int w;
+
+        w = $urandom_range(0, NWORDS - 1);
+        mem_write(w, $urandom);
+      end
+
+      // AXI READ ADDRESS
+      if (axi.ar_valid && axi.ar_ready) begin
+        int id;
+        int idx;
+
+        id = int'(axi.ar_id);
+        if (!line_in_range(
+                axi.ar_addr
+            ) || (axi.ar_addr[6:0] != 0) || (axi.ar_len != 8'd3) || (axi.ar_size != 3'd5) ||
+                (axi.ar_burst != 2'b01))
+          fail($sformatf("bad read burst %h len %0d", axi.ar_addr, axi.ar_len));
+        else if (rd_active[id]) fail($sformatf("ARID %0d reused while in flight", id));
+        else begin
+          idx = line_idx(axi.ar_addr);
+          if ((id < 32) && (line_wr_pending[idx] != 0))
+            fail($sformatf("refill of line %0d read ahead of its pending write", idx));
+          if ((id < 32) && (line_at_pending[idx] != 0))
+            fail($sformatf("refill of line %0d read ahead of its pending atomic", idx));
+          rd_active[id] = 1'b1;
+          rd_epoch[id]  = epoch;
+          epoch++;
+          rd_line[id] = idx;
+          rd_beat[id] = 0;
+          rd_time[id] = cycle + $urandom_range(1, read_lat);
+          for (int k = 0; k < WORDS; k++) rd_snap[id][k] = mem_now(idx * WORDS + k);
+        end
+      end
+      axi.ar_ready <= ($urandom_range(0, 3) != 0);
+
+      // AXI READ DATA, interleaved across IDs
+      if (!axi.r_valid || axi.r_ready) begin
+        int cand[$];
+
+        cand.delete();
+        if (axi.r_valid && axi.r_last) rd_active[int'(axi.r_id)] = 1'b0;
+        foreach (rd_active[i])
+        if (rd_active[i] && (rd_time[i] <= cycle) && (rd_beat[i] < 4)) cand.push_back(i);
+        if ((cand.size() != 0) && ($urandom_range(0, 4) != 0)) begin
+          int id;
+
+          id = cand[$urandom_range(0, cand.size()-1)];
+          axi.r_valid <= 1'b1;
+          axi.r_id    <= AXI_ID_W'(id);
+          for (int k = 0; k < 8; k++) axi.r_data[k*32+:32] <= rd_snap[id][rd_beat[id]*8+k];
+          axi.r_resp <= read_err(
+              rd_line[id]
+          ) [rd_beat[id]] ? (($urandom_range(
+              0, 1
+          ) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
+          axi.r_last <= (rd_beat[id] == 3);
+          rd_beat[id]++;
+          if ($urandom_range(0, 3) == 0) rd_time[id] = cycle + $urandom_range(1, 8);
+        end else begin
+          axi.r_valid <= 1'b0;
+        end
+      end
+
+      // AXI WRITE ADDRESS AND DATA
+      if (axi.aw_valid && axi.aw_ready) begin
+        aw_t a;
+
+        if (axi.aw_id != '0 || axi.aw_size != 3'd5 || axi.aw_burst != 2'b01)
+          fail("bad write burst attributes");
+        a.addr = axi.aw_addr;
+        a.len  = int'(axi.aw_len);
+        aw_q.push_back(a);
+      end
+      axi.aw_ready <= ($urandom_range(0, 2) != 0);
+      if (axi.w_valid && axi.w_ready) begin
+        w_data_q.push_back(axi.w_data);
+        w_strb_q.push_back(axi.w_strb);
+        if (axi.w_last != (aw_q.size() != 0 && w_data_q.size() == aw_q[0].len + 1))
+          fail("WLAST does not match the burst length");
+      end
+      axi.w_ready <= ($urandom_range(0, 2) != 0);
+
+      // Apply a whole burst once its address and data are in, then answer after a delay.
+      if ((aw_q.size() != 0) && (w_data_q.size() >= aw_q[0].len + 1)) begin
+        aw_t a;
+        store_t s;
+        int idx;
+        int first;
+        int lastb;
+
+        a = aw_q.pop_front();
+        if (st_axi.size() == 0) begin
+          fail("write burst with no accepted store");
+        end else begin
+          s = st_axi.pop_front();
+          idx = line_idx(a.addr);
+          first = 4;
+          lastb = 0;
+          for (int b = 0; b < BEATS; b++) begin
+            if (s.wstrb[b*32+:32] != '0) begin
+              if (b < first) first = b;
+              lastb = b;
+            end
+          end
+          if ((idx != s.line) || (int'(a.addr[6:5]) != first) || (a.len != lastb - first) ||
+              (a.addr[4:0] != 0))
+            fail($sformatf("burst %h len %0d does not cover the store's bytes", a.addr, a.len));
+          for (int b = 0; b <= a.len; b++) begin
+            logic [AXI_DATA_W-1:0] data;
+            logic [AXI_STRB_W-1:0] strb;
+            int beat;
+
+            data = w_data_q.pop_front();
+            strb = w_strb_q.pop_front();
+            beat = first + b;
+            if (strb != s.wstrb[beat*32+:32]) fail("write strobes differ from the store");
+            if (!write_err(idx)) begin
+              for (int k = 0; k < 8; k++) begin
+                int w;
+                logic [31:0] value;
+
+                if (strb[k*4+:4] == '0) continue;
+                w = idx * WORDS + beat * 8 + k;
+                value = mem_now(w);
+                for (int j = 0; j < 4; j++) begin
+                  if (strb[k*4+j]) value[j*8+:8] = data[(k*4+j)*8+:8];
+                end
+                mem_write(w, value);
+              end
+            end
+          end
+          for (int k = 0; k < WORDS; k++) begin
+            if (s.wstrb[k*4+:4] != '0) begin
+              op_ver[longint'(s.seq)*NWORDS+idx*WORDS+k] = vers[idx*WORDS+k].size() - 1;
+            end
+          end
+          s.acked = 1'b0;
+          st_done.push_back(s);
+          b_time_q.push_back(cycle + $urandom_range(1, write_lat));
+          b_err_q.push_back(write_err(idx));
+        end
+      end
+
+      // WRITE RESPONSE, in order
+      if (axi.b_valid && axi.b_ready) begin
+        axi.b_valid <= 1'b0;
+      end else if (!axi.b_valid && (b_time_q.size() != 0) && (b_time_q[0] <= cycle)) begin
+        bit err;
+
+        void'(b_time_q.pop_front());
+        err = b_err_q.pop_front();
+        axi.b_valid <= 1'b1;
+        axi.b_id <= '0;
+        axi.b_resp <= err ? AXI_RESP_SLVERR : (($urandom_range(
+            0, 3
+        ) == 0) ? AXI_RESP_EXOKAY : AXI_RESP_OKAY);
+        foreach (st_done[i]) begin
+          if (!st_done[i].acked) begin
+            st_done[i].acked = 1'b1;
+            line_wr_pending[st_done[i].line]--;
+            break;
+          end
+        end
+      end
+
+      // ATOMIC PORT
+      if (atom.req_valid && atom.req_ready) begin
+        if (at_port.size() == 0) begin
+          fail("atomic request with none accepted");
+        end else begin
+          atomic_t a;
+
+          a = at_port.pop_front();
+          if ((atom.req_op != a.op) || (atom.req_addr != BASE + a.word * 4) ||
+              (atom.req_data != a.data) || (atom.req_id != {5'(a.warp), a.lane}))
+            fail("atomic request differs from the accepted one");
+          port_q.push_back(a);
+          port_time_q.push_back(cycle + $urandom_range(1, atom_lat));
+        end
+      end
+      atom.req_ready <= ($urandom_range(0, 2) != 0);
+      if (atom.rsp_valid && atom.rsp_ready) atom.rsp_valid <= 1'b0;
+      else if (!atom.rsp_valid && (port_q.size() != 0) && (port_time_q[0] <= cycle)) begin
+        atomic_t    a;
+        at_result_t e;
+        int         id;
+
+        a = port_q.pop_front();
+        void'(port_time_q.pop_front());
+        id = {5'(a.warp), a.lane};
+        e.a = a;
+        e.err = atom_err(a.word / WORDS);
+        e.result = mem_now(a.word);
+        if (!e.err) begin
+          case (a.op)
+            AMO_LR:  reservation[id] = a.word;
+            AMO_SC: begin
+              if (reservation[id] == a.word) mem_write(a.word, a.data);
+              e.result = (reservation[id] == a.word) ? 32'd0 : 32'd1;
+              reservation[id] = -1;
+            end
+            default: mem_write(a.word, amo_new(a.op, mem_now(a.word), a.data));
+          endcase
+          if (a.op != AMO_LR) begin
+            for (int i = 0; i < 1024; i++)
+            if (reservation[i] == a.word && i != id) reservation[i] = -1;
+          end
+        end
+        op_ver[longint'(a.seq)*NWORDS+a.word] = vers[a.word].size() - 1;
+        line_at_pending[a.word/WORDS]--;
+        at_expect.push_back(e);
+        atom.rsp_valid <= 1'b1;
+        atom.rsp_data  <= e.err ? 32'hDEAD_BEEF : e.result;
+        atom.rsp_err   <= e.err;
+      end
+
+      // INSTRUCTION REFILLS
+      if (refill.req_valid && refill.req_ready) begin
+        refill.req_valid <= 1'b0;
+      end else if (!refill.req_valid && traffic_on && ($urandom_range(0, 29) == 0)) begin
+        int id;
+
+        id = $urandom_range(0, NUM_REFILL - 1);
+        if (!rf_busy[id]) begin
+          rf_busy[id] = 1'b1;
+          rf_line[id] = $urandom_range(0, NLINES - 1);
+          rf_beat[id] = 0;
+          refill.req_valid <= 1'b1;
+          refill.req_id <= 2'(id);
+          refill.req_addr <= BASE + rf_line[id] * LINE_BYTES;
+        end
+      end
+      if (refill.rsp_valid) begin
+        int id;
+
+        id = int'(refill.rsp_id);
+        if (!rf_busy[id]) fail("refill data for an idle refill");
+        else begin
+          if (refill.rsp_err != read_err(rf_line[id]) [rf_beat[id]])
+            fail("refill error flag wrong");
+          if (!refill.rsp_err) begin
+            for (int k = 0; k < 8; k++) begin
+              if (!legal_value(
+                      rf_line[id] * WORDS + rf_beat[id] * 8 + k, 0, refill.rsp_data[k*32+:32]
+                  ))
+                fail("refill data never held by memory");
+            end
+          end
+          if (refill.rsp_last != (rf_beat[id] == 3)) fail("refill last flag wrong");
+          rf_beat[id]++;
+          if (rf_beat[id] == 4) begin
+            rf_busy[id] = 1'b0;
+            refills_done++;
+          end
+        end
+      end
+    end
+  end
+
+  // RUN
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_reset();
+    #1 rst_n = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    op_seq = 0;
+    epoch = 0;
+    hot_base = 0;
+    mode = 0;
+    read_lat = 60;
+    write_lat = 30;
+    atom_lat = 20;
+    traffic_on = 1'b0;
+    for (int w = 0; w < NWORDS; w++) vers[w].push_back($urandom);
+    model_reset();
+    do_reset(4);
+    traffic_on = 1'b1;
+    repeat (RESET_CYCLE) @(posedge clk);
+
+    // Reset in mid-traffic: the model drops everything in flight, as the memory system must.
+    do_reset(3);
+    repeat (RANDOM_CYCLES - RESET_CYCLE) @(posedge clk);
+
+    traffic_on = 1'b0;
+    begin
+      int waited;
+
+      waited = 0;
+      while ((waited < DRAIN_LIMIT) && (req_active || (retry_q.size() != 0) || fence_busy ||
+             (st_axi.size() != 0) || (st_done.size() != 0) || (at_port.size() != 0) ||
+             (at_expect.size() != 0) || (port_q.size() != 0) || refill.req_valid ||
+             tags_busy() || refills_busy())) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= DRAIN_LIMIT) begin
+        $display("outstanding: req %0d retry %0d fence %0d st_axi %0d st_done %0d at_port %0d",
+                 req_active, retry_q.size(), fence_busy, st_axi.size(), st_done.size(),
+                 at_port.size());
+        $display("  at_expect %0d port %0d refill %0d tags %0d refills %0d kind %0d line %0d",
+                 at_expect.size(), port_q.size(), refill.req_valid, tags_busy(), refills_busy(),
+                 req_cur.kind, req_cur.line);
+        fail("requests still outstanding after the drain");
+      end
+    end
+
+    $display("loads %0d (%0d with error beats), stores %0d, atomics %0d, refills %0d, fences %0d",
+             loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
+    $display("refusals: mshr %0d wtrack %0d order %0d port %0d", refusals[WAIT_MSHR],
+             refusals[WAIT_WTRACK], refusals[WAIT_ORDER], refusals[WAIT_PORT]);
+    if (loads_done < 1000 || stores_done < 300 || atomics_done < 50 || fences_done < 5)
+      fail("too little traffic completed");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  function automatic bit tags_busy();
+    foreach (tag_busy[t]) if (tag_busy[t]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit refills_busy();
+    foreach (rf_busy[i]) if (rf_busy[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+endmodule

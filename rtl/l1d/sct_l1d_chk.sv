@@ -1,0 +1,190 @@
+// Assertions on the L1D, bound into every sct_l1d.
+module sct_l1d_chk
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+  import sct_mem_pkg::*;
+#(
+    parameter int unsigned MSHRS = NUM_MSHR
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI
+    input logic                  ar_valid,
+    input logic                  ar_ready,
+    input logic [  AXI_ID_W-1:0] ar_id,
+    input logic [AXI_ADDR_W-1:0] ar_addr,
+    input logic                  aw_valid,
+    input logic                  aw_ready,
+    input logic [AXI_ADDR_W-1:0] aw_addr,
+    input logic [           7:0] aw_len,
+    input logic                  w_valid,
+    input logic                  w_ready,
+    input logic [AXI_DATA_W-1:0] w_data,
+    input logic [AXI_STRB_W-1:0] w_strb,
+    input logic                  w_last,
+    input logic                  b_valid,
+    input logic                  b_ready,
+
+    // ATOMIC PORT
+    input logic    atom_req_valid,
+    input logic    atom_req_ready,
+    input amo_op_e atom_req_op,
+    input word_t   atom_req_addr,
+    input word_t   atom_req_data,
+
+    // LINE REQUESTS
+    input logic       req_valid,
+    input logic       req_ready,
+    input logic       req_refuse,
+    input dmem_kind_e req_kind,
+    input dmem_tag_t  req_tag,
+    input logic       ld_valid,
+    input logic       ld_ready,
+    input dmem_tag_t  ld_tag,
+
+    // MSHRS
+    input logic                     mshr_alloc,
+    input logic [$clog2(MSHRS)-1:0] mshr_alloc_idx,
+    input logic [        MSHRS-1:0] mshr_busy,
+    input logic                     mshr_free,
+    input logic [$clog2(MSHRS)-1:0] mshr_free_idx,
+    input logic                     miss_take,
+    input logic                     prt_full,
+
+    // WRITE TRACKER AND ATOMIC QUEUE
+    input logic wt_alloc,
+    input logic wt_full,
+    input logic aq_alloc,
+    input logic aq_full,
+
+    // FENCE
+    input logic fence_start,
+    input logic fence_done
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // HANDSHAKES HELD UNTIL TAKEN
+  a_ar_stable :
+  assert property (ar_valid && !ar_ready |=> ar_valid && $stable(ar_id) && $stable(ar_addr));
+  a_aw_stable :
+  assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr) && $stable(aw_len));
+  a_w_stable :
+  assert property (w_valid && !w_ready |=> w_valid && $stable(
+      w_data
+  ) && $stable(
+      w_strb
+  ) && $stable(
+      w_last
+  ));
+  a_atom_stable :
+  assert property (atom_req_valid && !atom_req_ready |=> atom_req_valid && $stable(
+      atom_req_op
+  ) && $stable(
+      atom_req_addr
+  ) && $stable(
+      atom_req_data
+  ));
+  a_b_ready :
+  assert property (b_valid |-> b_ready);
+
+  // MSHRS
+  a_mshr_alloc_free :
+  assert property (mshr_alloc |-> !mshr_busy[mshr_alloc_idx]);
+  a_mshr_free_busy :
+  assert property (mshr_free |-> mshr_busy[mshr_free_idx]);
+  a_mshr_one_event :
+  assert property (mshr_alloc && mshr_free |-> mshr_alloc_idx != mshr_free_idx);
+  a_prt_room :
+  assert property (miss_take |-> !prt_full);
+
+  // TRACKER AND QUEUE
+  a_wt_room :
+  assert property (wt_alloc |-> !wt_full);
+  a_aq_room :
+  assert property (aq_alloc |-> !aq_full);
+
+  // EVERY LOAD LINE ANSWERED ONCE
+  logic [2**DMEM_TAG_W-1:0] open_q;
+  logic                     load_take;
+
+  assign load_take = req_valid && req_ready && !req_refuse && (req_kind == DMEM_LOAD);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      if (ld_valid && ld_ready) open_q[ld_tag] <= 1'b0;
+      if (load_take) open_q[req_tag] <= 1'b1;
+    end
+  end
+
+  a_tag_unique :
+  assert property (load_take |-> !open_q[req_tag]);
+  a_answer_once :
+  assert property (ld_valid && ld_ready |-> open_q[ld_tag]);
+
+  // FENCE
+  logic fence_open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) fence_open_q <= 1'b0;
+    else if (fence_start) fence_open_q <= 1'b1;
+    else if (fence_done) fence_open_q <= 1'b0;
+  end
+
+  a_fence_done :
+  assert property (fence_done |-> fence_open_q);
+  a_fence_one :
+  assert property (fence_start |-> !fence_open_q);
+
+endmodule
+
+bind sct_l1d sct_l1d_chk u_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ar_valid      (axi.ar_valid),
+    .ar_ready      (axi.ar_ready),
+    .ar_id         (axi.ar_id),
+    .ar_addr       (axi.ar_addr),
+    .aw_valid      (axi.aw_valid),
+    .aw_ready      (axi.aw_ready),
+    .aw_addr       (axi.aw_addr),
+    .aw_len        (axi.aw_len),
+    .w_valid       (axi.w_valid),
+    .w_ready       (axi.w_ready),
+    .w_data        (axi.w_data),
+    .w_strb        (axi.w_strb),
+    .w_last        (axi.w_last),
+    .b_valid       (axi.b_valid),
+    .b_ready       (axi.b_ready),
+    .atom_req_valid(atom.req_valid),
+    .atom_req_ready(atom.req_ready),
+    .atom_req_op   (atom.req_op),
+    .atom_req_addr (atom.req_addr),
+    .atom_req_data (atom.req_data),
+    .req_valid     (dmem.req_valid),
+    .req_ready     (dmem.req_ready),
+    .req_refuse    (dmem.req_refuse),
+    .req_kind      (dmem.req_kind),
+    .req_tag       (dmem.req_tag),
+    .ld_valid      (dmem.ld_valid),
+    .ld_ready      (dmem.ld_ready),
+    .ld_tag        (dmem.ld_tag),
+    .mshr_alloc    (u_miss.alloc),
+    .mshr_alloc_idx(u_miss.free_idx),
+    .mshr_busy     (u_miss.mshr_busy),
+    .mshr_free     (u_miss.fe_done),
+    .mshr_free_idx (u_miss.fe_mshr_q),
+    .miss_take     (miss_take),
+    .prt_full      (u_miss.prt_full),
+    .wt_alloc      (wt_alloc),
+    .wt_full       (wt_full),
+    .aq_alloc      (aq_alloc),
+    .aq_full       (aq_full),
+    .fence_start   (fence_start),
+    .fence_done    (dmem.fence_done)
+);

@@ -1,0 +1,750 @@
+// Load-store unit: address generation, coalescing into line requests, and result return.
+module sct_lsu
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+  import sct_mem_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    sct_warp_ctl_if.unit warp_ctl,
+    sct_pipe_if.pipe pipe[NUM_PARTITIONS],
+    sct_wb_if.pipe wb[NUM_PARTITIONS],
+    sct_lsu_evt_if.lsu evt[NUM_PARTITIONS],
+    sct_ctx_if.reader ctx,
+    sct_trap_if.source trap,
+    sct_dmem_if.lsu dmem,
+    sct_perf_mem_if.lsu perf
+);
+
+  localparam int unsigned LIT_ENTRIES = 64;
+  localparam int unsigned ASLOTS = 4;
+  localparam int unsigned LIT_W = $clog2(LIT_ENTRIES);
+  localparam int unsigned ASLOT_W = $clog2(ASLOTS);
+
+  typedef enum logic [2:0] {
+    OP_GLOAD  = 3'd0,
+    OP_GSTORE = 3'd1,
+    OP_GATOM  = 3'd2,
+    OP_SHARED = 3'd3,
+    OP_FENCE  = 3'd4
+  } op_class_e;
+
+  typedef enum logic [1:0] {
+    Q_LINE   = 2'd0,
+    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue
+    Q_RETIRE = 2'd2   // every lane trapped
+  } q_kind_e;
+
+  // LAUNCH GENERATIONS
+  gen_t gen_q[NUM_WARPS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NUM_WARPS; w++) gen_q[w] <= '0;
+    end else if (warp_ctl.init_valid) begin
+      gen_q[warp_ctl.init_warp] <= gen_q[warp_ctl.init_warp] + gen_t'(1);
+    end
+  end
+
+  // ADDRESS STAGE SIGNALS
+  logic                            addr_valid_q;
+  lsu_inst_t                       addr_inst_q;
+  warp_data_t                      addr_q;
+  warp_data_t                      addr_data_q;
+  logic                            addr_take;
+  logic                            addr_load;
+  logic       [        PART_W-1:0] join_pick;
+  logic                            join_turn_q;
+
+  // BEAT JOIN
+  lsu_inst_t                       join_inst_q  [NUM_PARTITIONS];
+  warp_data_t                      join_a_q     [NUM_PARTITIONS];
+  warp_data_t                      join_b_q     [NUM_PARTITIONS];
+  logic       [NUM_PARTITIONS-1:0] join_full_q;
+  logic       [NUM_PARTITIONS-1:0] join_take;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_join
+    logic beat_fire;
+
+    // A full join also takes a new first beat when the address stage is empty, since it moves
+    // on at this edge. The test uses registered state only, so no path runs back from the L1D.
+    assign pipe[p].ready = !join_full_q[p] || (!addr_valid_q && (join_pick == PART_W'(p)));
+    assign beat_fire = pipe[p].valid && pipe[p].ready;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        join_full_q[p] <= 1'b0;
+      end else begin
+        if (beat_fire) begin
+          join_full_q[p] <= pipe[p].beat;
+        end else if (join_take[p]) begin
+          join_full_q[p] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (beat_fire) begin
+        for (int i = 0; i < HALF_LANES; i++) begin
+          if (pipe[p].beat) begin
+            join_a_q[p][HALF_LANES+i] <= pipe[p].a[i];
+            join_b_q[p][HALF_LANES+i] <= pipe[p].b[i];
+          end else begin
+            join_a_q[p][i] <= pipe[p].a[i];
+            join_b_q[p][i] <= pipe[p].b[i];
+          end
+        end
+        if (!pipe[p].beat) begin
+          join_inst_q[p].part   <= PART_W'(p);
+          join_inst_q[p].lwarp  <= pipe[p].warp;
+          join_inst_q[p].warp   <= global_of(p, pipe[p].warp);
+          join_inst_q[p].mem    <= pipe[p].uop.mem;
+          join_inst_q[p].rd     <= pipe[p].uop.rd;
+          join_inst_q[p].rd_we  <= pipe[p].uop.rd_we;
+          join_inst_q[p].imm    <= pipe[p].uop.imm;
+          join_inst_q[p].pc     <= pipe[p].pc;
+          join_inst_q[p].mask   <= pipe[p].mask;
+          join_inst_q[p].replay <= pipe[p].replay;
+        end
+      end
+    end
+  end
+
+  // ADDRESS STAGE
+
+  always_comb begin
+    join_pick = '0;
+    if (NUM_PARTITIONS > 1) begin
+      if (join_full_q[NUM_PARTITIONS-1] && (join_turn_q || !join_full_q[0])) begin
+        join_pick = PART_W'(NUM_PARTITIONS - 1);
+      end
+    end
+  end
+
+  assign addr_load = (|join_full_q) && (!addr_valid_q || addr_take);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      join_take[p] = addr_load && (join_pick == PART_W'(p));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      addr_valid_q <= 1'b0;
+      join_turn_q  <= 1'b0;
+    end else begin
+      if (addr_load) begin
+        addr_valid_q <= 1'b1;
+        join_turn_q  <= (join_pick == '0);
+      end else if (addr_take) begin
+        addr_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (addr_load) begin
+      addr_inst_q <= join_inst_q[join_pick];
+      addr_data_q <= join_b_q[join_pick];
+      for (int l = 0; l < WARP_SIZE; l++) begin
+        addr_q[l] <= join_a_q[join_pick][l] + join_inst_q[join_pick].imm;
+      end
+    end
+  end
+
+  // CHECK STAGE INPUTS
+  op_class_e addr_class;
+  mem_size_e addr_size;
+  lane_mask_t addr_mis;
+  lane_mask_t addr_range;
+  lane_mask_t addr_go;
+  warp_data_t addr_phys;
+  logic [SMEM_ADDR_W-1:0] smem_base;
+  logic [SMEM_ADDR_W-1:0] smem_bytes;
+
+  assign smem_base  = ctx.ctx[addr_inst_q.warp].smem_base;
+  assign smem_bytes = ctx.ctx[addr_inst_q.warp].smem_bytes;
+
+  always_comb begin
+    if (addr_inst_q.mem.kind == MEM_FENCE) addr_class = OP_FENCE;
+    else if (addr_inst_q.mem.shared) addr_class = OP_SHARED;
+    else if (addr_inst_q.mem.kind == MEM_LOAD) addr_class = OP_GLOAD;
+    else if (addr_inst_q.mem.kind == MEM_STORE) addr_class = OP_GSTORE;
+    else addr_class = OP_GATOM;
+    if ((addr_inst_q.mem.kind == MEM_LOAD) || (addr_inst_q.mem.kind == MEM_STORE)) begin
+      addr_size = addr_inst_q.mem.size;
+    end else begin
+      addr_size = SIZE_WORD;
+    end
+  end
+
+  // Misalignment is reported ahead of the range check, and a lane gets one cause only.
+  always_comb begin
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      logic [32:0] end_byte;
+      logic        active;
+
+      active = addr_inst_q.mask[l] && (addr_class != OP_FENCE);
+      addr_mis[l] = active && (((addr_size == SIZE_HALF) && addr_q[l][0]) ||
+          ((addr_size == SIZE_WORD) && (addr_q[l][1:0] != 2'b00)));
+      case (addr_size)
+        SIZE_BYTE: end_byte = {1'b0, addr_q[l]} + 33'd1;
+        SIZE_HALF: end_byte = {1'b0, addr_q[l]} + 33'd2;
+        default:   end_byte = {1'b0, addr_q[l]} + 33'd4;
+      endcase
+      addr_range[l] = active && !addr_mis[l] && (addr_class == OP_SHARED) &&
+          (end_byte > 33'(smem_bytes));
+      addr_go[l] = active && !addr_mis[l] && !addr_range[l];
+      addr_phys[l] = 32'(smem_base) + 32'(addr_q[l][SMEM_ADDR_W-1:0]);
+    end
+  end
+
+  // RESULT RETURN SIGNALS
+  logic load_wb_valid;
+  logic [PART_W-1:0] load_wb_part;
+  lsu_wb_t load_wb;
+  lsu_trap_t load_wb_trap;
+  logic load_wb_gnt;
+  logic atom_fence_req;
+  logic [ASLOT_W-1:0] atom_fence_slot;
+  logic atom_fence_gnt;
+  logic atom_fence_done;
+  logic [ASLOT_W-1:0] atom_fence_done_slot;
+  logic atom_wb_valid;
+  logic [PART_W-1:0] atom_wb_part;
+  lsu_wb_t atom_wb;
+  lsu_trap_t atom_wb_trap;
+  logic atom_wb_gnt;
+  logic smem_wb_valid;
+  logic [PART_W-1:0] smem_wb_part;
+  lsu_wb_t smem_wb;
+  logic smem_wb_gnt;
+
+  // CHECK STAGE
+  logic c_valid_q;
+  lsu_inst_t c_inst_q;
+  op_class_e c_class_q;
+  mem_size_e c_size_q;
+  warp_data_t c_addr_q;
+  warp_data_t c_data_q;
+  lane_mask_t c_rem_q;
+  lane_mask_t c_mis_q;
+  lane_mask_t c_range_q;
+  lane_mask_t c_go_q;
+  logic q_final_q;
+  logic c_local_q;  // a shared hand-over, fence or retire is still due
+  logic [LIT_W-1:0] c_lit_q;
+  logic [ASLOT_W-1:0] c_slot_q;
+
+  logic [LIT_W-1:0] open_lit_q[NUM_WARPS];
+  logic [ASLOT_W-1:0] open_slot_q[NUM_WARPS];
+
+  logic lit_free;
+  logic [LIT_W-1:0] lit_idx;
+  logic lit_alloc;
+  logic slot_free;
+  logic [ASLOT_W-1:0] slot_idx;
+  logic slot_alloc;
+  logic new_lit;
+  logic new_slot;
+  logic c_free;
+  logic c_done;
+
+  assign new_lit = (addr_class == OP_GLOAD) && !addr_inst_q.replay && (addr_go != '0);
+  assign new_slot = (addr_class == OP_GATOM) && !addr_inst_q.replay && (addr_go != '0);
+  assign addr_take = addr_valid_q && c_free && (!new_lit || lit_free) && (!new_slot || slot_free);
+  assign lit_alloc = addr_take && new_lit;
+  assign slot_alloc = addr_take && new_slot;
+
+  // C-TO-Q MOVE
+  logic             q_valid_q;
+  q_kind_e          q_kind_q;
+  logic             q_acc;
+  logic             q_ref;
+  logic             q_free;
+  logic             q_load;
+  logic             q_final;
+  q_kind_e          q_load_kind;
+  lane_mask_t       move_lanes;
+  logic       [4:0] lead;
+  line_addr_t       lead_line;
+  lane_mask_t       line_lanes;
+  logic             traps_clear;
+  logic             lt_free;
+  dmem_tag_t        lt_idx;
+  logic             smem_free;
+  logic             smem_start;
+  logic             fq_room;
+  logic             fq_push;
+  logic             c_trap_req;
+  logic             c_trap_gnt;
+  lsu_trap_t        c_trap;
+
+  assign traps_clear = (c_mis_q == '0) && (c_range_q == '0);
+
+  always_comb begin
+    lead = '0;
+    for (int l = WARP_SIZE - 1; l >= 0; l--) begin
+      if (c_rem_q[l]) lead = 5'(l);
+    end
+    lead_line = c_addr_q[lead][31:LINE_OFF_W];
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      line_lanes[l] = c_rem_q[l] && (c_addr_q[l][31:LINE_OFF_W] == lead_line);
+    end
+    if (c_class_q == OP_GATOM) line_lanes = lane_mask_t'(1) << lead;
+  end
+
+  always_comb begin
+    q_load      = 1'b0;
+    q_load_kind = Q_LINE;
+    move_lanes  = '0;
+    smem_start  = 1'b0;
+    fq_push     = 1'b0;
+    if (c_valid_q && traps_clear && q_free) begin
+      if (c_rem_q != '0) begin
+        if ((c_class_q != OP_GLOAD) || lt_free) begin
+          q_load     = 1'b1;
+          move_lanes = line_lanes;
+        end
+      end else if (c_local_q) begin
+        if (c_class_q == OP_FENCE) begin
+          q_load      = fq_room;
+          q_load_kind = Q_ACCEPT;
+          fq_push     = fq_room;
+        end else if ((c_class_q == OP_SHARED) && (c_go_q != '0)) begin
+          q_load      = smem_free;
+          q_load_kind = Q_ACCEPT;
+          smem_start  = smem_free;
+        end else begin
+          q_load      = 1'b1;
+          q_load_kind = Q_RETIRE;
+        end
+      end
+    end
+  end
+
+  assign q_final = ((c_rem_q & ~move_lanes) == '0);
+  assign c_done  = q_load && q_final;
+  assign c_free  = !c_valid_q || c_done || (q_ref && !q_final_q);
+
+  // CHECK STAGE STATE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_local_q <= 1'b0;
+      c_mis_q   <= '0;
+      c_range_q <= '0;
+      c_rem_q   <= '0;
+    end else begin
+      if (addr_take) begin
+        c_valid_q <= 1'b1;
+        c_mis_q   <= addr_mis;
+        c_range_q <= addr_range;
+        c_rem_q   <= ((addr_class == OP_SHARED) || (addr_class == OP_FENCE)) ? '0 : addr_go;
+        c_local_q <= (addr_class == OP_SHARED) || (addr_class == OP_FENCE) || (addr_go == '0);
+      end else if (c_free) begin
+        c_valid_q <= 1'b0;
+        c_rem_q   <= '0;
+        c_local_q <= 1'b0;
+      end else begin
+        if (q_load) begin
+          c_rem_q <= c_rem_q & ~move_lanes;
+          if (c_rem_q == '0) c_local_q <= 1'b0;
+        end
+        if (c_trap_gnt) begin
+          if (c_mis_q != '0) c_mis_q <= '0;
+          else c_range_q <= '0;
+        end
+      end
+    end
+  end
+
+  // DROPPED REPLAY ENTRIES
+  op_class_e open_class_q[NUM_WARPS];
+  logic [NUM_WARPS-1:0] drop_warp;
+  logic [LIT_ENTRIES-1:0] drop_lit;
+  logic [ASLOTS-1:0] drop_slot;
+  logic [NUM_WARPS-1:0] drop_store;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_drop
+    for (genvar l = 0; l < WARPS_PER_PARTITION; l++) begin : g_warp
+      assign drop_warp[l*NUM_PARTITIONS+p] = evt[p].drop[l];
+    end
+  end
+
+  always_comb begin
+    drop_lit   = '0;
+    drop_slot  = '0;
+    drop_store = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (drop_warp[w]) begin
+        case (open_class_q[w])
+          OP_GLOAD:  drop_lit[open_lit_q[w]] = 1'b1;
+          OP_GATOM:  drop_slot[open_slot_q[w]] = 1'b1;
+          OP_GSTORE: drop_store[w] = 1'b1;
+          default:   ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (addr_take && !addr_inst_q.replay) open_class_q[addr_inst_q.warp] <= addr_class;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (addr_take) begin
+      c_inst_q  <= addr_inst_q;
+      c_go_q    <= addr_go;
+      c_class_q <= addr_class;
+      c_size_q  <= addr_size;
+      c_data_q  <= addr_data_q;
+      c_addr_q  <= (addr_class == OP_SHARED) ? addr_phys : addr_q;
+      c_lit_q   <= addr_inst_q.replay ? open_lit_q[addr_inst_q.warp] : lit_idx;
+      c_slot_q  <= addr_inst_q.replay ? open_slot_q[addr_inst_q.warp] : slot_idx;
+    end
+    if (lit_alloc) open_lit_q[addr_inst_q.warp] <= lit_idx;
+    if (slot_alloc) open_slot_q[addr_inst_q.warp] <= slot_idx;
+  end
+
+  // The C stage reports its own traps before anything of the instruction can retire.
+  assign c_trap_req = c_valid_q && !traps_clear;
+  assign c_trap.warp = c_inst_q.warp;
+  assign c_trap.pc = c_inst_q.pc;
+  assign c_trap.mask = (c_mis_q != '0) ? c_mis_q : c_range_q;
+  assign c_trap.cause = (c_mis_q == '0) ? CAUSE_SHARED_RANGE :
+      (c_inst_q.mem.kind == MEM_LOAD) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+
+  // STORE LINE IMAGE
+  logic [ LINE_BITS-1:0] store_data;
+  logic [LINE_BYTES-1:0] store_strb;
+
+  always_comb begin
+    store_data = '0;
+    store_strb = '0;
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      logic  [3:0] lane_strb;
+      word_t       lane_word;
+      logic  [4:0] word_idx;
+
+      case (c_size_q)
+        SIZE_BYTE: begin
+          lane_strb = 4'b0001 << c_addr_q[l][1:0];
+          lane_word = {4{c_data_q[l][7:0]}};
+        end
+        SIZE_HALF: begin
+          lane_strb = 4'b0011 << c_addr_q[l][1:0];
+          lane_word = {2{c_data_q[l][15:0]}};
+        end
+        default: begin
+          lane_strb = 4'b1111;
+          lane_word = c_data_q[l];
+        end
+      endcase
+      word_idx = c_addr_q[l][LINE_OFF_W-1:2];
+      // Later lanes overwrite earlier ones, so the highest lane wins a shared byte.
+      for (int k = 0; k < WORDS; k++) begin
+        for (int j = 0; j < 4; j++) begin
+          if (line_lanes[l] && (word_idx == 5'(k)) && lane_strb[j]) begin
+            store_data[(k*4+j)*8+:8] = lane_word[j*8+:8];
+            store_strb[k*4+j]        = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // LINE REQUEST STAGE
+  logic                        q_valid_d;
+  dmem_kind_e                  q_dkind_q;
+  // The immediate and group mask are not needed past the check stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsu_inst_t                   q_inst_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t                  q_line_q;
+  lane_mask_t                  q_lanes_q;
+  dmem_tag_t                   q_tag_q;
+  logic       [ LINE_BITS-1:0] q_wdata_q;
+  logic       [LINE_BYTES-1:0] q_wstrb_q;
+  logic       [           4:0] q_word_q;
+  logic       [           4:0] q_lane_q;
+  word_t                       q_adata_q;
+  logic       [     LIT_W-1:0] q_lit_q;
+  logic       [   ASLOT_W-1:0] q_slot_q;
+  logic                        q_retire_gnt;
+  logic                        q_adv;
+  logic                        q_line_req;
+
+  assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
+  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? dmem.req_ready :
+      (q_kind_q == Q_ACCEPT) ? 1'b1 : q_retire_gnt);
+  assign q_ref = q_line_req && dmem.req_ready && dmem.req_refuse;
+  assign q_acc = q_adv && !q_ref;
+  assign q_free = !q_valid_q || q_acc;
+  assign q_valid_d = q_load || (q_valid_q && !q_adv);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      q_valid_q <= 1'b0;
+      q_kind_q  <= Q_LINE;
+      q_final_q <= 1'b0;
+    end else begin
+      q_valid_q <= q_valid_d;
+      if (q_load) begin
+        q_kind_q  <= q_load_kind;
+        q_final_q <= q_final;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (q_load) begin
+      case (c_class_q)
+        OP_GLOAD:  q_dkind_q <= DMEM_LOAD;
+        OP_GSTORE: q_dkind_q <= DMEM_STORE;
+        default:   q_dkind_q <= DMEM_ATOMIC;
+      endcase
+      q_inst_q  <= c_inst_q;
+      q_line_q  <= lead_line;
+      q_lanes_q <= move_lanes;
+      q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
+      q_wdata_q <= store_data;
+      q_wstrb_q <= store_strb;
+      q_word_q  <= c_addr_q[lead][LINE_OFF_W-1:2];
+      q_lane_q  <= lead;
+      q_adata_q <= (c_inst_q.mem.kind == MEM_LR) ? '0 : c_data_q[lead];
+      q_lit_q   <= c_lit_q;
+      q_slot_q  <= c_slot_q;
+    end
+  end
+
+  assign dmem.req_valid = q_line_req;
+  assign dmem.req_kind = q_dkind_q;
+  assign dmem.req_warp = q_inst_q.warp;
+  assign dmem.req_line = q_line_q;
+  assign dmem.req_lanes = q_lanes_q;
+  assign dmem.req_tag = q_tag_q;
+  assign dmem.req_last = q_final_q;
+  assign dmem.req_gen = gen_q[q_inst_q.warp];
+  assign dmem.req_pc = q_inst_q.pc;
+  assign dmem.req_wdata = q_wdata_q;
+  assign dmem.req_wstrb = q_wstrb_q;
+  assign dmem.req_word = q_word_q;
+  assign dmem.req_lane = q_lane_q;
+  assign dmem.req_adata = q_adata_q;
+
+  always_comb begin
+    case (q_inst_q.mem.kind)
+      MEM_LR:  dmem.req_amo = AMO_LR;
+      MEM_SC:  dmem.req_amo = AMO_SC;
+      default: dmem.req_amo = q_inst_q.mem.amo;
+    endcase
+  end
+
+  // EVENTS
+  logic [7:0] wake_sum_q[NUM_WAIT_RES];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_WAIT_RES; r++) wake_sum_q[r] <= '0;
+    end else begin
+      for (int r = 0; r < NUM_WAIT_RES; r++)
+      wake_sum_q[r] <= wake_sum_q[r] + 8'(dmem.wake_count[r]);
+    end
+  end
+
+  // Acceptance is sent in the cycle the L1D takes the last line, so the warp's next memory
+  // instruction can issue a cycle earlier. The scheduler only registers it.
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_evt
+    logic mine;
+
+    assign mine = (q_inst_q.part == PART_W'(p));
+    assign evt[p].accept_valid = mine && q_acc && q_final_q;
+    assign evt[p].accept_warp = q_inst_q.lwarp;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) evt[p].refuse_valid <= 1'b0;
+      else evt[p].refuse_valid <= mine && q_ref;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (mine && q_ref) begin
+        evt[p].refuse_warp <= q_inst_q.lwarp;
+        evt[p].refuse_mask <= q_lanes_q | (q_final_q ? '0 : c_rem_q);
+        evt[p].refuse_res  <= dmem.req_res;
+        evt[p].refuse_seq  <= wake_sum_q[dmem.req_res];
+      end
+    end
+
+    assign evt[p].wake_count = dmem.wake_count;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      perf.replay <= '0;
+    end else begin
+      for (int r = 0; r < NUM_WAIT_RES; r++) begin
+        perf.replay[r] <= q_ref && (dmem.req_res == wait_res_e'(r));
+      end
+    end
+  end
+
+  // PORT VIEWS FOR THE CHECKER
+  // Read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NUM_PARTITIONS-1:0] chk_refuse_valid;
+  lane_mask_t [NUM_PARTITIONS-1:0] chk_refuse_mask;
+  logic       [NUM_PARTITIONS-1:0] chk_wb_valid;
+  logic       [NUM_PARTITIONS-1:0] chk_wb_ready;
+  lane_mask_t [NUM_PARTITIONS-1:0] chk_wb_mask;
+  logic       [NUM_PARTITIONS-1:0] chk_wb_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_view
+    assign chk_refuse_valid[p] = evt[p].refuse_valid;
+    assign chk_refuse_mask[p]  = evt[p].refuse_mask;
+    assign chk_wb_valid[p]     = wb[p].valid;
+    assign chk_wb_ready[p]     = wb[p].ready;
+    assign chk_wb_mask[p]      = wb[p].mask;
+    assign chk_wb_last[p]      = wb[p].last;
+  end
+
+  // RESULT RETURN
+  sct_lsu_load #(
+      .ENTRIES(LIT_ENTRIES)
+  ) u_load (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .gen_i         (gen_q),
+      .alloc_i       (lit_alloc),
+      .alloc_inst_i  (addr_inst_q),
+      .alloc_gen_i   (gen_q[addr_inst_q.warp]),
+      .alloc_addr_i  (addr_q),
+      .lit_free_o    (lit_free),
+      .lit_idx_o     (lit_idx),
+      .lt_free_o     (lt_free),
+      .lt_idx_o      (lt_idx),
+      .lt_take_i     (q_load && (c_class_q == OP_GLOAD) && (c_rem_q != '0)),
+      .lt_lit_i      (c_lit_q),
+      .lt_lanes_i    (move_lanes),
+      .line_done_i   (q_line_req && dmem.req_ready && (q_dkind_q == DMEM_LOAD)),
+      .line_refused_i(q_ref),
+      .line_tag_i    (q_tag_q),
+      .line_lit_i    (q_lit_q),
+      .line_final_i  (q_final_q),
+      .drop_acc_i    (drop_lit),
+      .dmem          (dmem),
+      .wb_valid_o    (load_wb_valid),
+      .wb_part_o     (load_wb_part),
+      .wb_o          (load_wb),
+      .wb_trap_o     (load_wb_trap),
+      .wb_gnt_i      (load_wb_gnt)
+  );
+
+  sct_lsu_atom #(
+      .SLOTS(ASLOTS)
+  ) u_atom (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .gen_i(gen_q),
+      .alloc_i(slot_alloc),
+      .alloc_inst_i(addr_inst_q),
+      .alloc_gen_i(gen_q[addr_inst_q.warp]),
+      .slot_free_o(slot_free),
+      .slot_idx_o(slot_idx),
+      .lane_done_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_ATOMIC)),
+      .lane_slot_i(q_slot_q),
+      .lane_i(q_lane_q),
+      .lane_final_i(q_final_q),
+      .drop_acc_i(drop_slot),
+      .at_valid_i(dmem.at_valid),
+      .at_tag_i(dmem.at_tag),
+      .at_lane_i(dmem.at_lane),
+      .at_data_i(dmem.at_data),
+      .at_err_i(dmem.at_err),
+      .fence_req_o(atom_fence_req),
+      .fence_slot_o(atom_fence_slot),
+      .fence_gnt_i(atom_fence_gnt),
+      .fence_done_i(atom_fence_done),
+      .fence_done_slot_i(atom_fence_done_slot),
+      .wb_valid_o(atom_wb_valid),
+      .wb_part_o(atom_wb_part),
+      .wb_o(atom_wb),
+      .wb_trap_o(atom_wb_trap),
+      .wb_gnt_i(atom_wb_gnt)
+  );
+
+  sct_lsu_smem u_smem (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .free_o    (smem_free),
+      .start_i   (smem_start),
+      .inst_i    (c_inst_q),
+      .lanes_i   (c_go_q),
+      .addr_i    (c_addr_q),
+      .data_i    (c_data_q),
+      .wb_valid_o(smem_wb_valid),
+      .wb_part_o (smem_wb_part),
+      .wb_o      (smem_wb),
+      .wb_gnt_i  (smem_wb_gnt)
+  );
+
+  // Q_RETIRE writeback of an instruction whose lanes all trapped
+  lsu_wb_t retire_wb;
+
+  always_comb begin
+    retire_wb        = '0;
+    retire_wb.warp   = q_inst_q.lwarp;
+    retire_wb.rd     = q_inst_q.rd;
+    retire_wb.rd_we  = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
+    retire_wb.last   = 1'b1;
+    retire_wb.rclass = mem_class(q_inst_q.mem.kind);
+  end
+
+  sct_lsu_retire #(
+      .ASLOTS(ASLOTS)
+  ) u_retire (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .gen_i(gen_q),
+      .init_valid_i(warp_ctl.init_valid),
+      .init_warp_i(warp_ctl.init_warp),
+      .store_take_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_STORE)),
+      .store_take_warp_i(q_inst_q.warp),
+      .drop_store_i(drop_store),
+      .fq_room_o(fq_room),
+      .fq_push_i(fq_push),
+      .fq_inst_i(c_inst_q),
+      .atom_fence_req_i(atom_fence_req),
+      .atom_fence_slot_i(atom_fence_slot),
+      .atom_fence_gnt_o(atom_fence_gnt),
+      .atom_fence_done_o(atom_fence_done),
+      .atom_fence_done_slot_o(atom_fence_done_slot),
+      .c_trap_req_i(c_trap_req),
+      .c_trap_i(c_trap),
+      .c_trap_gnt_o(c_trap_gnt),
+      .load_valid_i(load_wb_valid),
+      .load_part_i(load_wb_part),
+      .load_wb_i(load_wb),
+      .load_trap_i(load_wb_trap),
+      .load_gnt_o(load_wb_gnt),
+      .atom_valid_i(atom_wb_valid),
+      .atom_part_i(atom_wb_part),
+      .atom_wb_i(atom_wb),
+      .atom_trap_i(atom_wb_trap),
+      .atom_gnt_o(atom_wb_gnt),
+      .smem_valid_i(smem_wb_valid),
+      .smem_part_i(smem_wb_part),
+      .smem_wb_i(smem_wb),
+      .smem_gnt_o(smem_wb_gnt),
+      .local_valid_i(q_valid_q && (q_kind_q == Q_RETIRE)),
+      .local_part_i(q_inst_q.part),
+      .local_wb_i(retire_wb),
+      .local_gnt_o(q_retire_gnt),
+      .dmem(dmem),
+      .wb(wb),
+      .trap(trap)
+  );
+
+endmodule

@@ -1,0 +1,130 @@
+// Assertions on the LSU, bound into every sct_lsu.
+module sct_lsu_chk
+  import sct_cfg_pkg::*;
+  import sct_pkg::*;
+  import sct_mem_pkg::*;
+#(
+    parameter int unsigned LIT_ENTRIES = 64
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LINE REQUESTS
+    input logic       req_valid,
+    input logic       req_ready,
+    input dmem_kind_e req_kind,
+    input line_addr_t req_line,
+    input lane_mask_t req_lanes,
+    input dmem_tag_t  req_tag,
+
+    // EVENTS AND TRAPS
+    input logic       [NUM_PARTITIONS-1:0] refuse_valid,
+    input lane_mask_t [NUM_PARTITIONS-1:0] refuse_mask,
+    input logic                            trap_valid,
+    input lane_mask_t                      trap_mask,
+
+    // WRITEBACKS
+    input logic       [NUM_PARTITIONS-1:0] wb_valid,
+    input logic       [NUM_PARTITIONS-1:0] wb_ready,
+    input lane_mask_t [NUM_PARTITIONS-1:0] wb_mask,
+    input logic       [NUM_PARTITIONS-1:0] wb_last,
+
+    // LINE TAGS AND LOAD ENTRIES
+    input logic                                lt_take,
+    input dmem_tag_t                           lt_idx,
+    input logic      [      2**DMEM_TAG_W-1:0] lt_valid,
+    input logic                                ld_pop,
+    input dmem_tag_t                           ld_tag,
+    input logic                                lit_alloc,
+    input logic      [$clog2(LIT_ENTRIES)-1:0] lit_idx,
+    input logic      [        LIT_ENTRIES-1:0] lit_valid,
+    input logic                                lit_final,
+    input logic      [$clog2(LIT_ENTRIES)-1:0] lit_final_idx
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // REQUEST HELD UNTIL TAKEN
+  a_req_stable :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      req_kind
+  ) && $stable(
+      req_line
+  ) && $stable(
+      req_lanes
+  ) && $stable(
+      req_tag
+  ));
+  a_req_lanes :
+  assert property (req_valid |-> req_lanes != '0);
+
+  // EVENTS
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
+    a_refuse_lanes :
+    assert property (refuse_valid[p] |-> refuse_mask[p] != '0);
+    a_wb_stable :
+    assert property (wb_valid[p] && !wb_ready[p] |=> wb_valid[p] && $stable(
+        wb_mask[p]
+    ) && $stable(
+        wb_last[p]
+    ));
+  end
+
+  a_trap_lanes :
+  assert property (trap_valid |-> trap_mask != '0);
+
+  // TAGS AND ENTRIES NEVER TAKEN TWICE OR FREED WHEN IDLE
+  a_lt_take :
+  assert property (lt_take |-> !lt_valid[lt_idx]);
+  a_lt_answer :
+  assert property (ld_pop |-> lt_valid[ld_tag]);
+  a_lit_alloc :
+  assert property (lit_alloc |-> !lit_valid[lit_idx]);
+
+  // EVERY LOAD ENTRY RETIRES ONCE
+  logic [LIT_ENTRIES-1:0] retired_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+    end else begin
+      if (lit_final) retired_q[lit_final_idx] <= 1'b1;
+      if (lit_alloc) retired_q[lit_idx] <= 1'b0;
+    end
+  end
+
+  a_lit_final_once :
+  assert property (lit_final |-> lit_valid[lit_final_idx] && !retired_q[lit_final_idx]);
+
+endmodule
+
+bind sct_lsu sct_lsu_chk u_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid    (dmem.req_valid),
+    .req_ready    (dmem.req_ready),
+    .req_kind     (dmem.req_kind),
+    .req_line     (dmem.req_line),
+    .req_lanes    (dmem.req_lanes),
+    .req_tag      (dmem.req_tag),
+    .refuse_valid (chk_refuse_valid),
+    .refuse_mask  (chk_refuse_mask),
+    .trap_valid   (trap.valid),
+    .trap_mask    (trap.mask),
+    .wb_valid     (chk_wb_valid),
+    .wb_ready     (chk_wb_ready),
+    .wb_mask      (chk_wb_mask),
+    .wb_last      (chk_wb_last),
+    .lt_take      (u_load.lt_take_i),
+    .lt_idx       (u_load.lt_idx_o),
+    .lt_valid     (u_load.lt_valid_q),
+    .ld_pop       (u_load.r0_pop),
+    .ld_tag       (dmem.ld_tag),
+    .lit_alloc    (lit_alloc),
+    .lit_idx      (lit_idx),
+    .lit_valid    (u_load.lit_valid_q),
+    .lit_final    (u_load.r1_adv && u_load.r1_final),
+    .lit_final_idx(u_load.r1_lit_q)
+);
