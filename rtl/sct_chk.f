@@ -1,0 +1,10 @@
+alu/sct_alu_chk.sv
+converge/sct_converge_chk.sv
+dispatch/sct_dispatch_chk.sv
+fetch/sct_fetch_chk.sv
+fma/sct_fma_chk.sv
+l1d/sct_l1d_chk.sv
+lsu/sct_lsu_chk.sv
+opc/sct_opc_chk.sv
+sched/sct_sched_chk.sv
+sfu/sct_sfu_chk.sv
