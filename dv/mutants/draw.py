@@ -69,7 +69,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="scoter")
     parser.add_argument("--tests", nargs="*", default=[],
-                        help="unit=test pairs naming the test that runs each unit's mutants")
+                        help="unit=test or file=test pairs naming the test that runs the mutants")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -93,7 +93,8 @@ def main():
         old = pathlib.Path(file).read_text().splitlines()[int(line) - 1]
         rows.append({
             "id": f"M{next_id:02d}", "unit": unit, "file": file, "line": line,
-            "old": old.strip(), "new": mutate(old).strip(), "test": tests.get(unit, ""),
+            "old": old.strip(), "new": mutate(old).strip(),
+            "test": tests.get(file, tests.get(unit, "")),
             "kind": kind, "in_ci": "no", "note": "",
         })
         next_id += 1

@@ -5,6 +5,7 @@ A mutant is killed when its test fails or hits the cycle watchdog. A build error
 kill. A survivor fails the run unless its note waives it or gives its equivalence proof.
 """
 import argparse
+import concurrent.futures
 import csv
 import pathlib
 import shutil
@@ -15,17 +16,59 @@ COPY = ["rtl", "dv", "Makefile", "tools"]
 
 
 def run_test(tree, test, jobs):
+    """Exit code of the test on the mutated tree: 0 pass, 1 fail, 3 build error."""
     kind, _, name = test.partition(":")
     if kind == "unit":
         command = [sys.executable, "dv/run_unit.py", "--unit", name, "--build", "build/unit",
                    "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict"]
     elif kind == "top":
         command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known",
-                   "dv/known_issues.txt", "--jobs", jobs, "--only", name, "--strict"]
+                   "/dev/null", "--only", name, "-j", jobs]
     else:
         raise SystemExit(f"unknown test kind in '{test}'")
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
-    return result.returncode, result.stdout + result.stderr
+    output = result.stdout + result.stderr
+    if kind == "top" and "harness failed" in output:
+        return 3, output
+    return result.returncode, output
+
+
+def locate(lines, number, text):
+    """Index of the drawn line: at its number, or the nearest line with the same text."""
+    matches = [i for i, line in enumerate(lines) if line.strip() == text]
+    if not matches:
+        return None
+    return min(matches, key=lambda i: abs(i - (number - 1)))
+
+
+def run_mutant(row, build, jobs):
+    tree = pathlib.Path(build) / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in COPY:
+        source = pathlib.Path(item)
+        if source.is_dir():
+            shutil.copytree(source, tree / item)
+        else:
+            shutil.copy2(source, tree / item)
+
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, int(row["line"]), row["old"])
+    if index is None:
+        return False, f"{row['id']}: ERROR, {row['file']} no longer holds the drawn line"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    code, output = run_test(tree, row["test"], jobs)
+    note = row["note"]
+    if code == 3:
+        return False, f"{row['id']}: BUILD ERROR (not a kill)"
+    if code != 0:
+        return True, f"{row['id']}: killed by {row['test']}"
+    if note.startswith(("waived:", "equivalent:")):
+        return True, f"{row['id']}: survived, {note}"
+    return False, f"{row['id']}: SURVIVED {row['test']}\n{output[-2000:]}"
 
 
 def main():
@@ -33,52 +76,20 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", default="2")
+    parser.add_argument("--parallel", type=int, default=4)
     args = parser.parse_args()
 
     with open(args.table) as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t")]
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["in_ci"] == "yes"]
 
     failures = 0
-    ran = 0
-    for row in rows:
-        if row["in_ci"] != "yes":
-            continue
-        ran += 1
-        tree = pathlib.Path(args.build) / row["id"]
-        shutil.rmtree(tree, ignore_errors=True)
-        tree.mkdir(parents=True)
-        for item in COPY:
-            source = pathlib.Path(item)
-            if source.is_dir():
-                shutil.copytree(source, tree / item)
-            else:
-                shutil.copy2(source, tree / item)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        results = pool.map(lambda row: run_mutant(row, args.build, args.jobs), rows)
+        for ok, message in results:
+            print(message, flush=True)
+            failures += 0 if ok else 1
 
-        target = tree / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']}: ERROR, line {row['file']}:{row['line']} no longer holds the drawn text")
-            failures += 1
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        target.write_text("".join(lines))
-
-        code, output = run_test(tree, row["test"], args.jobs)
-        note = row["note"]
-        if code == 3:
-            print(f"{row['id']}: BUILD ERROR (not a kill)")
-            failures += 1
-        elif code != 0:
-            print(f"{row['id']}: killed by {row['test']}")
-        elif note.startswith(("waived:", "equivalent:")):
-            print(f"{row['id']}: survived, {note}")
-        else:
-            print(f"{row['id']}: SURVIVED {row['test']}")
-            print(output[-2000:])
-            failures += 1
-
-    print(f"mutants: {ran} run, {failures} not killed or not runnable")
+    print(f"mutants: {len(rows)} run, {failures} not killed or not runnable")
     return 1 if failures else 0
 
 
