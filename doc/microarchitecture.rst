@@ -126,6 +126,35 @@ Memory instructions (``sct_lsu_evt_if``)
 - Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
   with the lanes that did not trap written back.
 
+LSU and L1D (``sct_dmem_if``)
+-----------------------------
+
+- The LSU sends at most one line request a cycle: a load line, a store line or one atomic lane.
+  The L1D decides in the cycle it raises ``req_ready``: accepted, or refused with
+  ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle; a
+  refusal is registered and reaches it one cycle later, with ``refuse_seq`` taken as the LSU's
+  running wake sum at the start of the refusing cycle.
+- Load responses carry the whole line with the LSU's tag (64 tags) and a per-beat error mask.
+  The LSU keeps each lane's offset in a 64 x 256 RAM and extracts and extends the data.
+- The LSU builds a store's line image and strobes, the highest lane winning a shared byte. The
+  L1D sends one INCR burst from the first to the last written beat and returns one completion per
+  burst, in order, with the warp, lanes, PC, error, launch generation and a final-burst flag.
+- Atomics complete one lane at a time in request order. Fences go one at a time through
+  ``fence_valid`` and ``fence_ready`` and end with ``fence_done``.
+- A FENCE, or the fence of an acquire atomic, waits for every write and atomic accepted before
+  it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
+  open when it invalidates are marked stale: they do not install and take no merges.
+- Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
+  MSHR refusals are woken per freed pending-request entry and per miss-queue dequeue. Bank and
+  port refusals are never raised: the LSU stalls instead while its load table, line tags,
+  atomic slots, fence queue or shared memory are busy, and every one of these drains.
+- A load miss to a line that is already in the miss queue is refused rather than merged.
+- A 2-bit launch generation per warp slot drops completions that arrive after the slot was
+  launched again.
+- Misalignment wins over the shared range check, and a lane has one cause. Load, store and
+  atomic faults are reported once per instruction with every faulting lane.
+- The L1D fill buffer is a 4 x 32 x 256 RAM (four 64 x 256 macros).
+
 Writeback and retire classes
 ----------------------------
 
