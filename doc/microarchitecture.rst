@@ -90,6 +90,8 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
   the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
   issue.
+- One bank read serves every collector operand that waits for the same bank row, so a register
+  read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
   or an unwritten register). It moves a complete instruction into the staging register of its
   pipe when that is empty, strobes ``collected`` for the unit, and presents the instruction to the

@@ -323,10 +323,36 @@ module sct_opc
     );
   end
 
+  // READ SHARING
+  // Every request for the row that a bank reads takes the same data, so operands that name one
+  // register (rs1 and rs2 of x*x, or one register in several units of a warp) cost one access.
+  logic [NUM_REQ-1:0] same_row  [  NUM_REQ];
+  logic [NUM_REQ-1:0] read_share[NUM_BANKS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CU; c++) begin
+      for (int o = 0; o < NUM_OPS; o++) begin
+        for (int d = 0; d < NUM_CU; d++) begin
+          for (int p = 0; p < NUM_OPS; p++) begin
+            same_row[c*NUM_OPS+o][d*NUM_OPS+p] = cu_row[c][o] == cu_row[d][p];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      for (int i = 0; i < NUM_REQ; i++) begin
+        read_share[k][i] = read_req[k][i] && ((read_grant[k] & same_row[i]) != '0);
+      end
+    end
+  end
+
   always_comb begin
     read_won = '0;
     for (int k = 0; k < NUM_BANKS; k++) begin
-      read_won |= read_grant[k];
+      read_won |= read_share[k];
       read_any[k] = read_grant[k] != '0;
     end
     for (int c = 0; c < NUM_CU; c++) begin

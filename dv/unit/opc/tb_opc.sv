@@ -824,6 +824,17 @@ module tb_opc;
     directed_q.push_back(read_inst(0, xr(16), xr(4), fr(12), 1));
     drain();
 
+    // One register as every source
+    $display("one register as every source");
+    conflicts_before = conflicts;
+    directed_q.push_back(read_inst(0, xr(4), xr(4), xr(4), 1));
+    drain();
+    if (conflicts != conflicts_before)
+      fail($sformatf(
+           "one bank access should serve all three sources, saw %0d conflict cycles",
+           conflicts - conflicts_before
+           ));
+
     // Back-to-back merges into one row
     $display("back-to-back merges");
     launch_warp(1, 8, 4, '1);
