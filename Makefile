@@ -40,7 +40,9 @@ lint-slang:
 # TESTS
 test: unit top
 
-unit: $(addprefix unit-,$(UNIT_TESTS))
+# Unit testbenches build four at a time.
+unit:
+	@$(MAKE) --no-print-directory -j4 $(addprefix unit-,$(UNIT_TESTS)) JOBS=2
 
 unit-%:
 	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs $(JOBS)
@@ -81,7 +83,8 @@ model:
 	@mkdir -p $(BUILD)/model
 	@for m in model/*.m; do \
 	  n=$$(basename $$m .m); \
-	  $(RUMUR) --output $(BUILD)/model/$$n.c $$m || exit 1; \
+	  $(RUMUR) --deadlock-detection stuttering --pack-state off --threads $(JOBS) \
+	    --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  echo "model $$n"; \
 	  timeout 300 $(BUILD)/model/$$n || exit 1; \

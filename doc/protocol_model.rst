@@ -1,0 +1,436 @@
+Protocol models of the memory path
+==================================
+
+Two Murphi models check the ordering and replay rules of the L1D and the LSU before and
+alongside the RTL. ``model/sct_mem_msg.m`` models the memory path as messages, so every
+interleaving of requests, responses and wake-ups is explored. ``model/sct_l1d_pipe.m``
+models the L1D cycle by cycle, with its tables read at the start of a cycle and written at its
+end, so that a request meeting a free, an install or an invalidation in one cycle is explored.
+Both are checked with rumur at the smallest sizes at which requests collide. Against the
+rules as first written they found a deadlock in the wake-up of order waiters, a FENCE
+guarantee stated more strongly than the design gives, a missing hold for an atomic behind an
+aq atomic, and seven same-cycle cases that the L1D pipeline must handle. Each is listed below
+with its fix and the test that should reproduce it.
+
+Message model
+-------------
+
+Each warp has one thread, which issues a nondeterministic sequence of loads, stores,
+atomics, atomics with aq and FENCEs to any line. The scheduler applies the holds of the
+microarchitecture notes: a load or store waits for the warp's atomics, an atomic waits for the
+warp's stores and loads and for an earlier aq atomic, a FENCE issues only into an empty warp,
+and a warp has one memory instruction between issue and acceptance and one replay entry.
+
+The L1D takes a line request in one step and either accepts it (hit, merge into an MSHR or a
+queued miss, new MSHR, new queued miss, write-tracker entry, atomic entry, FENCE) or refuses
+it with its resource (MSHR, write tracker, order, port). The refusal travels back as a message.
+A free of its resource while it travels marks it stale, which stands for ``refuse_seq``
+differing from the scheduler's sum at arrival. Waiters are woken oldest first, one per freed
+entry, except order waiters, which are all woken by each MSHR free.
+
+The AXI read channel has one outstanding read per MSHR ID. The L2 reads the line when it
+takes the AR, and the R data of different IDs return in any order. Writes use one ID, so the
+L2 performs them and answers them in order, and the write tracker frees in order. The atomic
+port is in order. Another core may write any line at any time, which exercises the FENCE and
+aq rules.
+
+Pipeline model
+--------------
+
+One firing of the clock rule is one core cycle. Its inputs are the warp whose line request
+enters the tag stage, an R last beat, a B response and an atomic response. Issue, replay and
+the L2's work happen between cycles. In each cycle the model does the following, reading
+every table as it stood at the start of the cycle:
+
+- an R last beat frees its MSHR, installs the line and moves the MSHR's pending requests into
+  the fill buffer, which answers them in the next cycle;
+- a B or atomic response frees its entry and lowers the AR hold count of the MSHR of its line;
+- an MSHR whose hold count is zero sends its AR (at the earliest the cycle after allocation);
+- the miss-queue head takes a free MSHR;
+- a FENCE whose MSHRs and queued misses have all completed invalidates every line;
+- the decide stage accepts or refuses the request that was in the tag stage in the previous
+  cycle, and its report reaches the scheduler in the next cycle;
+- the scheduler wakes waiters with this cycle's free counts and takes last cycle's reports.
+
+The line valid bits take the invalidation first, then the install, then a store's eviction.
+The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request table,
+miss queue, write tracker, atomic tracker, fill buffer) and the replay logic of the scheduler.
+The switches at the top of the file name the same-cycle rules below. Each is true in the
+design, and turning one off makes the checker fail.
+
+Properties
+----------
+
+Both models check the same properties. A message or response that its receiver does not
+expect fails an assertion (R data for an MSHR with no read out, a B or atomic response with
+nothing outstanding, a report for a warp with no request, an ARID reused while its read is
+outstanding).
+
+- Ownership: no line has two MSHRs, two queued misses or one of each, no line is installed
+  while it has a miss, and every pending request waits on the miss of its own line.
+- Data: a load or atomic returns the value of the latest store or atomic of its thread to
+  that word, or a later value. It returns no value from a later access of its thread, and a
+  later load of the thread never returns an older value than an earlier one.
+- Order: the writes of one thread to one word reach memory in program order.
+- FENCE and aq: a load after a FENCE sees at least what the L2 held when the FENCE reached the
+  L1D, and a load after an aq atomic sees at least what the L2 held when the atomic's response
+  arrived.
+- Atomics seen by other warps: a load accepted after an atomic's response has arrived
+  returns that atomic's result or a later value (the row of the interface specification's
+  table for an atomic and a load miss of other warps).
+- Retirement: every instruction retires exactly once and never before its acceptance.
+- Deadlock: the checker finds no state in which work is left and nothing can happen. The
+  message model has no cycles apart from its end state, because every rule uses up an issue,
+  a free or a message. The pipeline model ticks idle cycles, so a hang shows as a state whose every successor is
+  itself, which rumur's stuttering detection reports.
+
+Covers make sure that the interesting cases are reached. A cover that is never hit fails the
+run. They include a refusal woken at its arrival and refused again (DR-07 of the design
+review), a write by another core between a refill's read and its data (DR-09), a FENCE and an
+aq atomic that wait for a miss, a merge in the cycle its MSHR frees, a merge in the cycle its
+queued miss moves, a miss in the cycle a write to its line is answered, a store refused in the
+cycle its MSHR frees and a line request in the cycle of an invalidation.
+
+Sizes and results
+-----------------
+
+Every configuration has two warps of one thread, one word per line, a write tracker of one
+entry, one atomic in flight and one write by another core. The default configuration is the
+one in the files. The others change constants at the top of the file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model and configuration
+     - Lines
+     - MSHRs, queue, pending requests
+     - Instructions
+     - States
+     - Time
+     - Memory
+   * - Message, default
+     - 3
+     - 1, 1, 3
+     - 2 per warp
+     - 922,671
+     - 22 s
+     - 84 MB
+   * - Message, two MSHRs
+     - 3
+     - 2, 1, 3
+     - 2 per warp
+     - 1,008,644
+     - 25 s
+     - 90 MB
+   * - Message, deep
+     - 2
+     - 1, 1, 2
+     - 3 per warp, 5 in all
+     - 9,145,453
+     - 123 s
+     - 875 MB
+   * - Pipeline, default
+     - 3
+     - 1, 1, 3
+     - 2 per warp
+     - 1,692,387
+     - 68 s
+     - 164 MB
+   * - Pipeline, two MSHRs
+     - 3
+     - 2, 1, 4
+     - 2 per warp
+     - 1,774,302
+     - 77 s
+     - 177 MB
+
+Every configuration passes, with every cover hit. The times were measured on an 8-thread
+Xeon at 2.0 GHz that was shared with other jobs (load average 12 to 22), so they vary by
+about a factor of two between runs. Each run was made with these commands, from the
+repository root, with the constants changed first for the non-default configurations:
+
+.. code-block:: sh
+
+   mkdir -p build/model
+   rumur --deadlock-detection stuttering --pack-state off --threads 8 \
+       model/sct_mem_msg.m --output build/model/sct_mem_msg.c
+   cc -std=c11 -O2 -mcx16 -o build/model/sct_mem_msg build/model/sct_mem_msg.c -lpthread
+   /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
+
+The pipeline model is run the same way. The verifier exits with 0 when it finds no error and
+every cover is hit. ``make model`` runs the two default configurations with rumur's default
+options, which took 25 s and 97 s on the same machine. The other configurations are made with
+these edits of the constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Edits
+   * - Message, two MSHRs
+     - ``MSHRS: 2``
+   * - Message, deep
+     - ``LINES: 2``, ``PRT: 2``, ``OPS: 3``, ``TOTAL: 5``
+   * - Pipeline, two MSHRs
+     - ``MSHRS: 2``, ``PRT: 4``
+
+The deep configuration was cut from six instructions in all to five. With six it had
+explored more than 30 million states after five minutes and was stopped.
+
+Rules checked by removal
+------------------------
+
+Each rule below is a switch in a model. With the switch off, the checker fails as shown, so
+no rule is left unchecked and no property passes vacuously. All were run at the default
+sizes, and each failed within 8 seconds. The first failure found depends on the order in
+which the threads of the checker explore, so a run may report another symptom of the same
+fault.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Failure found
+   * - A refill's AR waits for writes to its line
+     - Message
+     - A load returns a value from before its thread's earlier store
+   * - A refill's AR waits for atomics to its line
+     - Message
+     - A load returns a value from before its thread's earlier atomic
+   * - A store to a line with an MSHR or queued miss is refused
+     - Message
+     - A load returns a value from before its thread's earlier store
+   * - An atomic to a line with an MSHR or queued miss is refused
+     - Message
+     - A load returns a value from before its thread's earlier atomic
+   * - Stores and atomics evict their line
+     - Message
+     - A load hits its line as it was before its thread's store
+   * - FENCE waits for the MSHRs and queued misses present at its arrival
+     - Message
+     - DR-09 (trace C below)
+   * - Order waiters are all woken by an MSHR free
+     - Both
+     - Deadlock (trace A)
+   * - FENCE visibility is taken at its arrival
+     - Message
+     - Trace B
+   * - The decide stage sees the previous cycle's updates
+     - Pipeline
+     - Decisions on stale compares, such as two misses for one line (trace E) or a wrong AR
+       hold count
+   * - A merge in the cycle its MSHR frees takes that fill
+     - Pipeline
+     - A request left on a freed MSHR, a hang (trace F)
+   * - A merge in the cycle its queued miss moves follows it
+     - Pipeline
+     - A request left behind, a hang (trace G)
+   * - The queue head takes any free MSHR before a new miss
+     - Pipeline
+     - One MSHR given to two misses (trace H)
+   * - The AR hold count leaves out writes answered in its cycle
+     - Pipeline
+     - An AR never sent, a hang (trace I)
+   * - A refusal arriving with a free of its resource is woken
+     - Pipeline
+     - Deadlock (trace J)
+   * - A FENCE completes after the cycle its last MSHR frees
+     - Pipeline
+     - A stale line survives the invalidation (trace K)
+
+Rules settled
+-------------
+
+These rules were settled while writing the models, and the models pass with them. The first
+two belong in the interface specification (Memory ordering), the rest in the microarchitecture
+notes (Memory instructions). The interface specification's row for an atomic and a load miss
+of other warps holds as written.
+
+- Loads after a FENCE see every value that was in the L2 when the FENCE was issued, which
+  includes every write that the L2 performed before answering an earlier access of the warp.
+  A write performed while the FENCE waits may or may not be seen.
+- After an LR or AMO with aq, the warp's later loads see the L2 as it was when the response
+  of the instruction's last lane arrived.
+- An aq atomic instruction starts its fence in the L1D when the response of its last lane
+  arrives, and retires only after the invalidation, so the warp's later loads wait for it.
+- An atomic of a warp waits while the warp has an aq atomic in flight, so the L1D has at most
+  one fence per warp.
+- Each MSHR free wakes every waiter on ``WAIT_ORDER``. Oldest-first wake-up is kept for the
+  other resources, because a waiter that gets an entry of one of them always frees an entry
+  of the same resource later, and the models find no deadlock there.
+- ``wake_count`` counts, per cycle, MSHRs and pending-request entries freed (``WAIT_MSHR``),
+  B responses (``WAIT_WTRACK``), atomic responses (``WAIT_PORT``) and MSHRs freed
+  (``WAIT_ORDER``).
+- ``refuse_seq`` is the wake sum before the cycle whose tables the refusal was decided on. A
+  refusal that arrives in a cycle with frees of its resource joins the waiters as the youngest
+  and is woken if that cycle's count reaches it.
+- The decide stage sees the tables as the previous cycle left them. The tag stage's compares
+  are corrected with that cycle's allocation, install, eviction, invalidation, queue move,
+  MSHR free and write or atomic free.
+- A load that merges into an MSHR in the cycle of its last beat enters the fill buffer with
+  that fill.
+- A load that merges into a queued miss in the cycle the miss moves is linked to the MSHR it
+  moves to.
+- A load may merge into a queued miss, so each line has at most one queued miss.
+- The miss-queue head takes any free MSHR in every cycle, ahead of new misses, and a new miss
+  joins the queue while the queue is not empty.
+- An MSHR counts the writes and atomics to its line that are still unanswered when it is
+  allocated or its queued miss moves, leaving out any answered in that cycle. Its AR leaves
+  when the count reaches zero.
+- A FENCE completes at the earliest in the cycle after its last MSHR frees, so its
+  invalidation comes after that MSHR's install. An install from another MSHR in the cycle of
+  the invalidation may survive it.
+- The L1D keeps in-flight atomics in order, for their in-order responses and for the AR holds.
+  When that tracker is full an atomic is refused with ``WAIT_PORT``.
+- A line request's acceptance reaches the scheduler no later than its first writeback.
+
+Two points are left to the RTL. The fill buffer must hold a line until every request merged
+into it has been written back, because R data cannot be held back. The models give each
+pending request its own copy of the data. The depth of the atomic tracker is not yet
+specified and is a free choice, because a full tracker only refuses.
+
+Counterexamples and their tests
+-------------------------------
+
+Each trace follows the shortest counterexample that rumur found when run with one thread,
+which searches breadth first, and is written as steps.
+Warp 0 and warp 1 are in one CTA of the Small build unless a test says otherwise. "Latency
+sweep" means that the test is repeated with the memory model's read latency (or atomic
+latency) stepped one cycle at a time over at least eight values, so that one run puts the
+two events in the same cycle.
+
+A. Order waiters woken one at a time deadlock.
+
+   1. Warp 1 loads line L. It misses and takes the MSHR.
+   2. Warp 0 and then warp 1 store to L. Both are refused for order, warp 0 being the older.
+   3. The refill of L completes. The MSHR free wakes one order waiter, warp 0.
+   4. Warp 0's store is accepted. Warp 1 waits for a free that never comes.
+
+   Test: two warps, each loading a word of one line and storing to that line in the next
+   instruction, then exiting. Read latency 128 cycles, no other traffic. The CTA must
+   complete.
+
+B. The FENCE guarantee was stated at the FENCE's completion, which the design does not give.
+
+   1. Warp 1's FENCE reaches the L1D and waits.
+   2. Warp 0 loads line L. Its refill reads the old value from the L2.
+   3. Another core writes L.
+   4. The FENCE completes and invalidates. The refill then installs the old value.
+   5. Warp 1 loads L and hits the old value, although the new one was in the L2 when the
+      FENCE completed.
+
+   This is allowed by the rule settled above. Test: while a FENCE waits behind another
+   warp's refill of line L, the harness writes L behind the core. The reference model must
+   accept either value for the fencing warp's next load of L, and must require the new value
+   when the write was made before the FENCE was issued.
+
+C. DR-09, with the FENCE not waiting for misses.
+
+   1. Warp 1 loads line L. Its refill reads the old value.
+   2. Another core writes L.
+   3. Warp 0 runs FENCE, which completes at once and invalidates.
+   4. The refill installs the old value, and warp 0's load of L hits it.
+
+   Test: as in the design review, the harness writes L between the AR of a refill of L and
+   the FENCE. Read latency 128 cycles.
+
+D. An atomic issued behind an aq atomic of its warp would need a second fence in the L1D.
+   The model stopped on this with an assertion, and the scheduler hold above was added.
+
+   Test: a lock acquired with ``amoswap.w.aq`` followed at once by ``amoadd.w`` on a
+   counter in another line and a load of data guarded by the lock. The harness writes the
+   data behind the core just before it answers the ``amoswap``. The load must see it.
+
+E. Without forwarding to the decide stage, two loads of one line in consecutive cycles both
+   miss.
+
+   1. Cycle 1: warp 1's load of L is in the tag stage.
+   2. Cycle 2: it takes the MSHR, while warp 0's load of L is compared in the tag stage and
+      finds no MSHR.
+   3. Cycle 3: warp 0's load is decided on that stale compare and queues a second miss for L.
+
+   Test: two warps whose first instructions load the same line, so that the coalescer sends
+   the two line requests in consecutive cycles. A monitor on the AR channel fails if two
+   reads of one line are outstanding, and the values must match.
+
+F. A merge in the cycle of the last beat is left on a freed MSHR.
+
+   1. Warps 1 and 0 load line L. Warp 1 takes the MSHR and warp 0 merges.
+   2. Warp 1 loads L again, and that load is decided in the cycle of the refill's last beat.
+   3. It merges into the MSHR, which frees at the end of the cycle after handing its requests
+      to the fill buffer. The new request is never answered.
+
+   Test: one warp loads a line and then loads it again in a loop of independent loads, while
+   a second warp's load started the refill. Latency sweep. The CTA must complete and every
+   value must be right.
+
+G. A merge in the cycle its queued miss moves is left behind.
+
+   1. Warp 1 loads line M and takes the only MSHR. Warp 0's load of L is queued.
+   2. The refill of M completes. In the next cycle the queued miss of L moves into the MSHR,
+      and in that cycle warp 1's load of L merges into the queued miss.
+   3. The move relinks the requests it saw at the start of the cycle, so the new one is never
+      answered.
+
+   Test: a gather kernel that keeps every MSHR busy and the miss queue non-empty, with two
+   warps loading lines that are queued. Latency sweep.
+
+H. The queue head and a new miss take one MSHR.
+
+   1. Warp 1's load of M takes the MSHR. Warp 0's load of L is queued.
+   2. The refill of M completes and frees the MSHR.
+   3. In the next cycle the queue head takes the MSHR, and warp 1's load of a third line N,
+      decided in the same cycle, sees the MSHR free and takes it too.
+
+   Test: a copy kernel with a stride of one line per lane on the Small build, so that all 32
+   MSHRs and the miss queue stay full, at 128-cycle latency. Every loaded value is checked.
+
+I. An AR hold count that includes a write answered in its own cycle never reaches zero.
+
+   1. Warp 1's ``amoswap.w.aq`` on line L is accepted.
+   2. Warp 0's load of L is decided in the cycle in which the atomic's response arrives. It
+      takes an MSHR with a hold count of one.
+   3. The response lowers the counts of the MSHRs that existed at the start of the cycle
+      only, so the new MSHR's AR is never sent.
+
+   Test: one warp runs atomics on a word of line L while another loads from L in a loop.
+   Atomic-port latency sweep. The same case with stores needs a write-response latency
+   sweep.
+
+J. A refusal that arrives in the cycle of the free it waits for is lost if that cycle's
+   count is not applied to it.
+
+   1. Warp 1's load of L takes the MSHR. Warp 0's store to L is refused for order.
+   2. The refusal reaches the scheduler in the cycle of the refill's last beat. Its
+      ``refuse_seq`` equals the sum, and the free of that cycle goes to no waiter.
+
+   Test: a store refused behind a load miss of the same line, with a latency sweep so that
+   the report and the last beat meet. The scheduler's replay queue already applies the rule.
+
+K. A FENCE that completes in the cycle of its last MSHR's install keeps a stale line.
+
+   1. Warp 1's load of L takes the MSHR. Its refill reads the old value.
+   2. Another core writes L. Warp 0's FENCE arrives and waits for the MSHR.
+   3. In the cycle of the last beat the FENCE completes and invalidates, and the install of
+      the old line in the same cycle survives.
+   4. Warp 0's load of L hits the old value.
+
+   Test: the DR-09 test with a latency sweep.
+
+What the models leave out
+-------------------------
+
+- Each warp has one thread and each line one word, so coalescing, line splits, partial
+  masks, byte strobes and lane errors are not modelled. Neither are aborts and their drain.
+- R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
+  to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
+- The fill buffer answers every filled request in the cycle after its fill. Its rate of one
+  writeback per cycle and its depth are not modelled.
+- One partition and one LSU input. The LSU's arbitration is a free choice of the checker.
+- LR and SC reservations, the other scheduler holds (scoreboard, write-after-read) and reset
+  are not modelled.
+- Deadlock is checked, but starvation is not, so a waiter that could be passed over forever
+  by others is not reported.
+- The sizes are the ones in the table. Larger tables and more threads were not run, because
+  their state spaces do not finish in five minutes.

@@ -1,0 +1,1219 @@
+const
+  WARPS: 2;       -- one thread each, one partition
+  LINES: 3;       -- one word each
+  MSHRS: 1;
+  QUEUE: 1;       -- miss queue
+  PRT: 3;         -- pending-request table
+  WTRACK: 1;      -- write tracker
+  ATOMQ: 1;       -- atomics between request and response
+  OPS: 2;         -- memory instructions per warp
+  TOTAL: WARPS * OPS; -- memory instructions of all warps
+  EXTERNAL: 1;    -- writes by another core
+  MAXV: WARPS * OPS + EXTERNAL;
+  HOLDS: WTRACK + ATOMQ;
+
+  -- SAME-CYCLE RULES
+  -- Every switch is true in the design. Turning one off removes that rule, and the checker
+  -- must then fail.
+  FORWARD_TO_DECIDE: true;     -- decide sees the tables as the previous cycle left them
+  MERGE_ON_FREE: true;         -- a merge in the cycle its MSHR frees takes that fill
+  MERGE_ON_MOVE: true;         -- a merge in the cycle its queued miss moves follows it
+  QUEUE_FIRST: true;           -- the queue head takes any free MSHR before a new miss does
+  HOLD_SKIPS_ACKED: true;      -- an AR hold count leaves out writes answered in its cycle
+  ARRIVAL_SEES_WAKE: true;     -- a refusal arriving with a free of its resource is woken
+  ORDER_WAKES_ALL: true;       -- a free wakes every order waiter, not only the oldest
+  FENCE_DONE_AFTER_FREE: true; -- a fence completes after the cycle its last MSHR frees
+
+type
+  warp_t: scalarset(WARPS);
+  line_t: scalarset(LINES);
+  mshr_t: scalarset(MSHRS);
+  prt_t: scalarset(PRT);
+  rank_t: 0..WARPS-1;
+  queue_t: 0..QUEUE-1;
+  wtrack_t: 0..WTRACK-1;
+  atomq_t: 0..ATOMQ-1;
+  op_t: 0..OPS-1;
+  count_t: 0..OPS;
+  ver_t: 0..MAXV;
+  hold_t: 0..HOLDS;
+
+  kind_t: enum { LD, ST, AMO, AMO_AQ, FENCE };
+  res_t: enum { RES_MSHR, RES_WTRACK, RES_ORDER, RES_PORT };
+  op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE };
+  mem_state_t: enum { MI_IDLE, MI_ISSUED, MI_PIPE, MI_WAIT, MI_WOKEN };
+  report_kind_t: enum { RP_NONE, RP_ACCEPT, RP_REFUSE };
+
+  -- floor, pend, ceil and got are the checker's
+  op_rec: record
+    st: op_state_t;
+    kind: kind_t;
+    line: line_t;
+    got: boolean;
+    floor: ver_t;
+    pend: count_t;
+    ceil: ver_t;
+  end;
+
+  warp_rec: record
+    next: count_t;
+    mem: mem_state_t;        -- the instruction at next, between issue and acceptance
+    res: res_t;
+    fence: boolean;          -- FENCE or aq tail waiting in the L1D
+    fence_op: op_t;
+    floor: array[line_t] of ver_t;
+    wpend: array[line_t] of count_t;
+    ops: array[op_t] of op_rec;
+  end;
+
+  report_rec: record
+    kind: report_kind_t;
+    res: res_t;
+    stale: boolean;          -- refuse_seq differs from the sum at arrival
+  end;
+
+  lookup_rec: record
+    hit: boolean;
+    mshr_hit: boolean;
+    mshr: mshr_t;
+    queued: boolean;
+    holds: hold_t;
+  end;
+
+  decide_rec: record
+    valid: boolean;
+    warp: warp_t;
+    found: lookup_rec;       -- tag-stage results
+  end;
+
+  line_rec: record
+    valid: boolean;
+    data: ver_t;
+  end;
+
+  mshr_rec: record
+    valid: boolean;
+    line: line_t;
+    hold: hold_t;            -- writes and atomics to the line still unanswered
+    ar_sent: boolean;
+    fence_wait: array[warp_t] of boolean;
+  end;
+
+  queue_rec: record
+    valid: boolean;
+    line: line_t;
+    fence_wait: array[warp_t] of boolean;
+  end;
+
+  prt_rec: record
+    valid: boolean;
+    warp: warp_t;
+    op: op_t;
+    line: line_t;
+    linked: boolean;         -- waits on mshr, else on the queued miss of line
+    mshr: mshr_t;
+    filled: boolean;         -- data in the fill buffer
+    data: ver_t;
+  end;
+
+  wtrack_rec: record
+    valid: boolean;
+    warp: warp_t;
+    op: op_t;
+    line: line_t;
+    done: boolean;
+  end;
+
+  atomq_rec: record
+    valid: boolean;
+    warp: warp_t;
+    op: op_t;
+    line: line_t;
+    aq: boolean;
+    done: boolean;
+    ver: ver_t;              -- version it wrote
+  end;
+
+  cache_tab: array[line_t] of line_rec;
+  mshr_tab: array[mshr_t] of mshr_rec;
+  queue_tab: array[queue_t] of queue_rec;
+  prt_tab: array[prt_t] of prt_rec;
+  wtrack_tab: array[wtrack_t] of wtrack_rec;
+  atomq_tab: array[atomq_t] of atomq_rec;
+
+  last_free_rec: record
+    valid: boolean;
+    mshr: mshr_t;
+  end;
+
+  ar_rec: record
+    valid: boolean;
+    line: line_t;
+  end;
+
+  r_rec: record
+    valid: boolean;
+    data: ver_t;
+  end;
+
+var
+  -- SCHEDULER
+  warp: array[warp_t] of warp_rec;
+  waitq: array[rank_t] of warp_t;
+  waiters: 0..WARPS;
+  report: array[warp_t] of report_rec;   -- acceptance or refusal, seen the next cycle
+
+  -- L1D
+  decide: decide_rec;                    -- request between tag and decide stages
+  cache: cache_tab;
+  mshr: mshr_tab;
+  queue: queue_tab;
+  prt: prt_tab;
+  wtrack: wtrack_tab;
+  bcount: 0..WTRACK;
+  atomq: atomq_tab;
+  rspcount: 0..ATOMQ;
+  last_free: last_free_rec;
+
+  -- AXI READ CHANNELS AND MEMORY
+  ar: array[mshr_t] of ar_rec;
+  r: array[mshr_t] of r_rec;
+  mem: array[line_t] of ver_t;
+  acked: array[line_t] of ver_t;      -- newest atomic result answered to the core
+  external_left: 0..EXTERNAL;
+  ended: boolean;
+
+-- HELPERS
+
+function vmax(a: ver_t; b: ver_t): ver_t;
+begin
+  if a > b then return a; else return b; end;
+end;
+
+function vmin(a: ver_t; b: ver_t): ver_t;
+begin
+  if a < b then return a; else return b; end;
+end;
+
+function is_atomic(k: kind_t): boolean;
+begin
+  return k = AMO | k = AMO_AQ;
+end;
+
+function in_flight(w: warp_t; k: kind_t): boolean;
+begin
+  return exists i: op_t do
+    warp[w].ops[i].st = OP_ACCEPTED & warp[w].ops[i].kind = k
+  end;
+end;
+
+function issued_total(): 0..WARPS * OPS;
+var n: 0..WARPS * OPS;
+begin
+  n := 0;
+  for w: warp_t do
+    for i: op_t do
+      if warp[w].ops[i].st != OP_NONE then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+function any_in_flight(w: warp_t): boolean;
+begin
+  return exists i: op_t do warp[w].ops[i].st = OP_ACCEPTED end;
+end;
+
+function line_has_mshr(l: line_t): boolean;
+begin
+  return exists m: mshr_t do mshr[m].valid & mshr[m].line = l end;
+end;
+
+function line_queued(l: line_t): boolean;
+begin
+  return exists q: queue_t do queue[q].valid & queue[q].line = l end;
+end;
+
+function write_unperformed(w: warp_t; i: op_t): boolean;
+begin
+  return (exists t: wtrack_t do
+            wtrack[t].valid & !wtrack[t].done & wtrack[t].warp = w & wtrack[t].op = i end)
+       | (exists a: atomq_t do
+            atomq[a].valid & !atomq[a].done & atomq[a].warp = w & atomq[a].op = i end);
+end;
+
+function all_done(): boolean;
+begin
+  return issued_total() = TOTAL
+       & (forall w: warp_t do
+            warp[w].mem = MI_IDLE & !warp[w].fence
+            & report[w].kind = RP_NONE
+            & forall i: op_t do warp[w].ops[i].st = OP_DONE | warp[w].ops[i].st = OP_NONE end
+          end)
+       & !decide.valid
+       & (forall m: mshr_t do !mshr[m].valid end)
+       & (forall q: queue_t do !queue[q].valid end)
+       & (forall p: prt_t do !prt[p].valid end)
+       & (forall t: wtrack_t do !wtrack[t].valid end)
+       & (forall a: atomq_t do !atomq[a].valid end);
+end;
+
+-- Line compares against the tables as they stood at the start of a cycle.
+procedure look_up(l: line_t; c: cache_tab; ms: mshr_tab; qs: queue_tab; ws: wtrack_tab;
+                  as: atomq_tab; var found: lookup_rec);
+var n: hold_t;
+begin
+  found.hit := c[l].valid;
+  found.mshr_hit := false;
+  undefine found.mshr;
+  for m: mshr_t do
+    if ms[m].valid & ms[m].line = l then
+      found.mshr_hit := true;
+      found.mshr := m;
+    end;
+  end;
+  found.queued := exists q: queue_t do qs[q].valid & qs[q].line = l end;
+  n := 0;
+  for t: wtrack_t do
+    if ws[t].valid & ws[t].line = l then n := n + 1; end;
+  end;
+  for a: atomq_t do
+    if as[a].valid & as[a].line = l then n := n + 1; end;
+  end;
+  found.holds := n;
+end;
+
+-- CHECKER
+procedure retire(w: warp_t; i: op_t);
+begin
+  assert warp[w].ops[i].st = OP_ACCEPTED "retired twice or before its acceptance";
+  warp[w].ops[i].st := OP_DONE;
+  undefine warp[w].ops[i].kind;
+  undefine warp[w].ops[i].line;
+  undefine warp[w].ops[i].got;
+  undefine warp[w].ops[i].floor;
+  undefine warp[w].ops[i].pend;
+  undefine warp[w].ops[i].ceil;
+end;
+
+procedure snapshot(w: warp_t; i: op_t);
+begin
+  alias o: warp[w].ops[i] do
+    o.got := false;
+    o.floor := vmax(warp[w].floor[o.line], acked[o.line]);
+    o.pend := warp[w].wpend[o.line];
+    undefine o.ceil;
+  end;
+end;
+
+procedure capture(w: warp_t; i: op_t; v: ver_t);
+var l: line_t;
+begin
+  alias o: warp[w].ops[i] do
+    assert !o.got "value returned twice";
+    assert o.pend = 0 "value read before the thread's own earlier write reached memory";
+    assert v >= o.floor "value older than the thread may see";
+    assert isundefined(o.ceil) | v <= o.ceil "value newer than a later access of the thread";
+    l := o.line;
+    o.got := true;
+    undefine o.floor;
+    undefine o.pend;
+    undefine o.ceil;
+  end;
+
+  if warp[w].ops[i].kind = LD then
+    for j: op_t do
+      alias o: warp[w].ops[j] do
+        if j != i & o.st != OP_NONE & o.st != OP_DONE & o.kind = LD & o.line = l
+           & !isundefined(o.got) & !o.got then
+          if j < i then
+            if isundefined(o.ceil) then o.ceil := v; else o.ceil := vmin(o.ceil, v); end;
+          else
+            o.floor := vmax(o.floor, v);
+          end;
+        end;
+      end;
+    end;
+    warp[w].floor[l] := vmax(warp[w].floor[l], v);
+  end;
+end;
+
+procedure perform(w: warp_t; i: op_t; l: line_t; v: ver_t);
+begin
+  for j: op_t do
+    if j < i then
+      assert !write_unperformed(w, j) | warp[w].ops[j].line != l
+        "two writes of one thread reached memory out of order";
+    end;
+  end;
+
+  warp[w].wpend[l] := warp[w].wpend[l] - 1;
+  warp[w].floor[l] := vmax(warp[w].floor[l], v);
+
+  for j: op_t do
+    alias o: warp[w].ops[j] do
+      if j != i & o.st != OP_NONE & o.st != OP_DONE & !isundefined(o.got) & !o.got
+         & o.line = l then
+        if j < i then
+          if isundefined(o.ceil) then o.ceil := v - 1; else o.ceil := vmin(o.ceil, v - 1); end;
+        else
+          assert o.pend > 0 "own write reached memory after a later access took its order";
+          o.pend := o.pend - 1;
+          o.floor := vmax(o.floor, v);
+        end;
+      end;
+    end;
+  end;
+end;
+
+procedure raise_floor(w: warp_t);
+begin
+  for l: line_t do
+    warp[w].floor[l] := vmax(warp[w].floor[l], mem[l]);
+  end;
+end;
+
+-- L1D TABLES
+procedure clear_mshr(m: mshr_t);
+begin
+  mshr[m].valid := false;
+  undefine mshr[m].line;
+  undefine mshr[m].hold;
+  undefine mshr[m].ar_sent;
+  undefine mshr[m].fence_wait;
+end;
+
+procedure clear_prt(p: prt_t);
+begin
+  prt[p].valid := false;
+  undefine prt[p].warp;
+  undefine prt[p].op;
+  undefine prt[p].line;
+  undefine prt[p].linked;
+  undefine prt[p].mshr;
+  undefine prt[p].filled;
+  undefine prt[p].data;
+end;
+
+procedure add_prt(w: warp_t; i: op_t; l: line_t; var at: prt_t);
+var done: boolean;
+begin
+  done := false;
+  for p: prt_t do
+    if !done & !prt[p].valid then
+      prt[p].valid := true;
+      prt[p].warp := w;
+      prt[p].op := i;
+      prt[p].line := l;
+      prt[p].linked := false;
+      prt[p].filled := false;
+      at := p;
+      done := true;
+    end;
+  end;
+  assert done "pending-request table overflow";
+end;
+
+procedure pop_wtrack();
+begin
+  for t: wtrack_t do
+    if t < WTRACK - 1 then wtrack[t] := wtrack[t + 1]; end;
+  end;
+  wtrack[WTRACK - 1].valid := false;
+  undefine wtrack[WTRACK - 1].warp;
+  undefine wtrack[WTRACK - 1].op;
+  undefine wtrack[WTRACK - 1].line;
+  undefine wtrack[WTRACK - 1].done;
+end;
+
+procedure pop_atomq();
+begin
+  for a: atomq_t do
+    if a < ATOMQ - 1 then atomq[a] := atomq[a + 1]; end;
+  end;
+  atomq[ATOMQ - 1].valid := false;
+  undefine atomq[ATOMQ - 1].warp;
+  undefine atomq[ATOMQ - 1].op;
+  undefine atomq[ATOMQ - 1].line;
+  undefine atomq[ATOMQ - 1].aq;
+  undefine atomq[ATOMQ - 1].done;
+  undefine atomq[ATOMQ - 1].ver;
+end;
+
+procedure pop_queue();
+begin
+  for q: queue_t do
+    if q < QUEUE - 1 then queue[q] := queue[q + 1]; end;
+  end;
+  queue[QUEUE - 1].valid := false;
+  undefine queue[QUEUE - 1].line;
+  undefine queue[QUEUE - 1].fence_wait;
+end;
+
+-- Waits on every MSHR and queued miss present when the cycle ends.
+procedure start_fence(w: warp_t; i: op_t);
+begin
+  assert !warp[w].fence "second fence of one warp";
+  cover "fence waits for a miss"
+    (exists m: mshr_t do mshr[m].valid end) | (exists q: queue_t do queue[q].valid end);
+  warp[w].fence := true;
+  warp[w].fence_op := i;
+  for m: mshr_t do
+    if mshr[m].valid then mshr[m].fence_wait[w] := true; end;
+  end;
+  for q: queue_t do
+    if queue[q].valid then queue[q].fence_wait[w] := true; end;
+  end;
+end;
+
+-- START
+startstate
+begin
+  for w: warp_t do
+    warp[w].next := 0;
+    warp[w].mem := MI_IDLE;
+    undefine warp[w].res;
+    warp[w].fence := false;
+    undefine warp[w].fence_op;
+    for l: line_t do
+      warp[w].floor[l] := 0;
+      warp[w].wpend[l] := 0;
+    end;
+    for i: op_t do
+      warp[w].ops[i].st := OP_NONE;
+      undefine warp[w].ops[i].kind;
+      undefine warp[w].ops[i].line;
+      undefine warp[w].ops[i].got;
+      undefine warp[w].ops[i].floor;
+      undefine warp[w].ops[i].pend;
+      undefine warp[w].ops[i].ceil;
+    end;
+    report[w].kind := RP_NONE;
+    undefine report[w].res;
+    undefine report[w].stale;
+  end;
+  for i: rank_t do
+    undefine waitq[i];
+  end;
+  waiters := 0;
+
+  decide.valid := false;
+  undefine decide.warp;
+  undefine decide.found;
+  for l: line_t do
+    cache[l].valid := false;
+    undefine cache[l].data;
+    mem[l] := 0;
+    acked[l] := 0;
+  end;
+  for m: mshr_t do
+    clear_mshr(m);
+    ar[m].valid := false;
+    undefine ar[m].line;
+    r[m].valid := false;
+    undefine r[m].data;
+  end;
+  for q: queue_t do
+    queue[q].valid := false;
+    undefine queue[q].line;
+    undefine queue[q].fence_wait;
+  end;
+  for p: prt_t do
+    clear_prt(p);
+  end;
+  for t: wtrack_t do
+    wtrack[t].valid := false;
+    undefine wtrack[t].warp;
+    undefine wtrack[t].op;
+    undefine wtrack[t].line;
+    undefine wtrack[t].done;
+  end;
+  bcount := 0;
+  for a: atomq_t do
+    atomq[a].valid := false;
+    undefine atomq[a].warp;
+    undefine atomq[a].op;
+    undefine atomq[a].line;
+    undefine atomq[a].aq;
+    undefine atomq[a].done;
+    undefine atomq[a].ver;
+  end;
+  rspcount := 0;
+  last_free.valid := false;
+  undefine last_free.mshr;
+  external_left := EXTERNAL;
+  undefine ended;
+end;
+
+-- SCHEDULER ISSUE
+-- Issue and replay put the request into the LSU, which hands it to the tag stage in a later
+-- cycle of the clock rule's choosing.
+ruleset w: warp_t; k: kind_t; l: line_t do
+  rule "issue"
+    warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE)
+    & ((k = LD | k = ST) -> !in_flight(w, AMO) & !in_flight(w, AMO_AQ))
+    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD) & !in_flight(w, AMO_AQ))
+    & issued_total() < TOTAL
+  ==>
+  begin
+    alias o: warp[w].ops[warp[w].next] do
+      o.st := OP_ISSUED;
+      o.kind := k;
+      o.line := l;
+    end;
+    warp[w].mem := MI_ISSUED;
+  end;
+end;
+
+ruleset w: warp_t do
+  rule "issue FENCE"
+    warp[w].mem = MI_IDLE & warp[w].next < OPS & !any_in_flight(w) & issued_total() < TOTAL
+  ==>
+  begin
+    warp[w].ops[warp[w].next].st := OP_ISSUED;
+    warp[w].ops[warp[w].next].kind := FENCE;
+    warp[w].mem := MI_ISSUED;
+  end;
+
+  rule "replay"
+    warp[w].mem = MI_WOKEN
+  ==>
+  begin
+    warp[w].mem := MI_ISSUED;
+  end;
+end;
+
+-- CLOCK
+-- One call is one core cycle. Every table is read as it stood at the start of the cycle
+-- (the old_ copies) and written at its end. The parameters are the inputs of the cycle: the
+-- warp whose line request enters the tag stage, an R last beat, a B and an atomic response.
+procedure clock(w: warp_t; enter: boolean; m: mshr_t; beat: boolean; bresp: boolean;
+                aresp: boolean);
+var old_cache: cache_tab;
+var old_mshr: mshr_tab;
+var old_queue: queue_tab;
+var old_prt: prt_tab;
+var old_wtrack: wtrack_tab;
+var old_atomq: atomq_tab;
+var old_decide: decide_rec;
+var old_report: array[warp_t] of report_rec;
+var old_fence: array[warp_t] of boolean;
+var old_last_free: last_free_rec;
+var wake: array[res_t] of 0..PRT + 2;
+var fill_line: line_t;
+var fill_data: ver_t;
+var b_line: line_t;
+var a_line: line_t;
+var moved: boolean;
+var move_to: mshr_t;
+var move_line: line_t;
+var placed: boolean;
+var target: mshr_t;
+var invalidate: boolean;
+var evict: boolean;
+var evict_line: line_t;
+var fence_warp: warp_t;
+var fence_op: op_t;
+var fence_now: boolean;
+var dw: warp_t;
+var i: op_t;
+var k: kind_t;
+var l: line_t;
+var found: lookup_rec;
+var holds: hold_t;
+var at: prt_t;
+var outcome: report_rec;
+var count: array[res_t] of 0..WARPS;
+var j: 0..WARPS;
+var v: res_t;
+begin
+  old_cache := cache;
+  old_mshr := mshr;
+  old_queue := queue;
+  old_prt := prt;
+  old_wtrack := wtrack;
+  old_atomq := atomq;
+  old_decide := decide;
+  old_report := report;
+  old_last_free := last_free;
+  for u: warp_t do
+    old_fence[u] := warp[u].fence;
+    report[u].kind := RP_NONE;
+    undefine report[u].res;
+    undefine report[u].stale;
+  end;
+  for res: res_t do wake[res] := 0; end;
+  moved := false;
+  invalidate := false;
+  evict := false;
+  fence_now := false;
+  last_free.valid := false;
+  undefine last_free.mshr;
+
+  -- R LAST BEAT
+  -- The MSHR frees, the line is installed and the fill buffer takes the MSHR's requests.
+  if beat then
+    assert old_mshr[m].valid & old_mshr[m].ar_sent "R data for an MSHR that has no read out";
+    fill_line := old_mshr[m].line;
+    fill_data := r[m].data;
+    r[m].valid := false;
+    undefine r[m].data;
+    for p: prt_t do
+      if old_prt[p].valid & !old_prt[p].filled & old_prt[p].linked
+         & old_prt[p].mshr = m then
+        prt[p].filled := true;
+        prt[p].data := fill_data;
+        undefine prt[p].linked;
+        undefine prt[p].mshr;
+      end;
+    end;
+    clear_mshr(m);
+    last_free.valid := true;
+    last_free.mshr := m;
+    wake[RES_MSHR] := wake[RES_MSHR] + 1;
+    wake[RES_ORDER] := wake[RES_ORDER] + 1;
+  end;
+
+  -- B RESPONSE
+  if bresp then
+    assert old_wtrack[0].valid & old_wtrack[0].done "B response with no write answered";
+    b_line := old_wtrack[0].line;
+    retire(old_wtrack[0].warp, old_wtrack[0].op);
+    pop_wtrack();
+    bcount := bcount - 1;
+    for u: mshr_t do
+      if old_mshr[u].valid & mshr[u].valid & old_mshr[u].line = b_line then
+        assert mshr[u].hold > 0 "write answered that its MSHR did not count";
+        mshr[u].hold := mshr[u].hold - 1;
+      end;
+    end;
+    wake[RES_WTRACK] := wake[RES_WTRACK] + 1;
+  end;
+
+  -- ATOMIC RESPONSE
+  if aresp then
+    assert old_atomq[0].valid & old_atomq[0].done "atomic response with no request answered";
+    a_line := old_atomq[0].line;
+    acked[a_line] := vmax(acked[a_line], old_atomq[0].ver);
+    if old_atomq[0].aq then
+      raise_floor(old_atomq[0].warp);
+      fence_now := true;
+      fence_warp := old_atomq[0].warp;
+      fence_op := old_atomq[0].op;
+    else
+      retire(old_atomq[0].warp, old_atomq[0].op);
+    end;
+    pop_atomq();
+    rspcount := rspcount - 1;
+    for u: mshr_t do
+      if old_mshr[u].valid & mshr[u].valid & old_mshr[u].line = a_line then
+        assert mshr[u].hold > 0 "atomic answered that its MSHR did not count";
+        mshr[u].hold := mshr[u].hold - 1;
+      end;
+    end;
+    wake[RES_PORT] := wake[RES_PORT] + 1;
+  end;
+
+  -- FILL BUFFER
+  -- Requests filled in an earlier cycle are answered; the one-per-cycle rate is not modelled.
+  for p: prt_t do
+    if old_prt[p].valid & old_prt[p].filled then
+      capture(old_prt[p].warp, old_prt[p].op, old_prt[p].data);
+      retire(old_prt[p].warp, old_prt[p].op);
+      clear_prt(p);
+      wake[RES_MSHR] := wake[RES_MSHR] + 1;
+    end;
+  end;
+
+  -- AR
+  for u: mshr_t do
+    if old_mshr[u].valid & !old_mshr[u].ar_sent & old_mshr[u].hold = 0 then
+      assert !ar[u].valid & !r[u].valid "ARID reused while its read is outstanding";
+      mshr[u].ar_sent := true;
+      ar[u].valid := true;
+      ar[u].line := old_mshr[u].line;
+    end;
+  end;
+
+  -- QUEUE HEAD TAKES AN MSHR
+  if old_queue[0].valid then
+    placed := false;
+    if QUEUE_FIRST then
+      for u: mshr_t do
+        if !placed & !old_mshr[u].valid then
+          target := u;
+          placed := true;
+        end;
+      end;
+    elsif old_last_free.valid then
+      target := old_last_free.mshr;
+      placed := true;
+    end;
+    if placed then
+      moved := true;
+      move_to := target;
+      move_line := old_queue[0].line;
+      holds := 0;
+      for t: wtrack_t do
+        if old_wtrack[t].valid & old_wtrack[t].line = move_line
+           & !(HOLD_SKIPS_ACKED & bresp & t = 0) then
+          holds := holds + 1;
+        end;
+      end;
+      for a: atomq_t do
+        if old_atomq[a].valid & old_atomq[a].line = move_line
+           & !(HOLD_SKIPS_ACKED & aresp & a = 0) then
+          holds := holds + 1;
+        end;
+      end;
+      assert !old_mshr[target].valid "queued miss given a busy MSHR";
+      mshr[target].valid := true;
+      mshr[target].line := move_line;
+      mshr[target].hold := holds;
+      mshr[target].ar_sent := false;
+      mshr[target].fence_wait := old_queue[0].fence_wait;
+      for p: prt_t do
+        if old_prt[p].valid & !old_prt[p].filled & !old_prt[p].linked
+           & old_prt[p].line = move_line then
+          prt[p].linked := true;
+          prt[p].mshr := target;
+        end;
+      end;
+      pop_queue();
+    end;
+  end;
+
+  -- FENCE COMPLETION
+  for u: warp_t do
+    if old_fence[u]
+       & (forall x: mshr_t do
+            !(old_mshr[x].valid & old_mshr[x].fence_wait[u])
+            | (!FENCE_DONE_AFTER_FREE & beat & x = m)
+          end)
+       & (forall q: queue_t do !(old_queue[q].valid & old_queue[q].fence_wait[u]) end) then
+      invalidate := true;
+      retire(u, warp[u].fence_op);
+      warp[u].fence := false;
+      undefine warp[u].fence_op;
+    end;
+  end;
+
+  -- DECIDE STAGE
+  if old_decide.valid then
+    cover "line request in the cycle of an invalidation" invalidate;
+    dw := old_decide.warp;
+    i := warp[dw].next;
+    k := warp[dw].ops[i].kind;
+    outcome.kind := RP_ACCEPT;
+    undefine outcome.res;
+    undefine outcome.stale;
+
+    if k != FENCE then
+      l := warp[dw].ops[i].line;
+      if FORWARD_TO_DECIDE then
+        look_up(l, old_cache, old_mshr, old_queue, old_wtrack, old_atomq, found);
+      else
+        found := old_decide.found;
+      end;
+    end;
+
+    switch k
+    case LD:
+      if found.hit then
+        assert old_cache[l].valid "hit on a line that is no longer installed";
+        snapshot(dw, i);
+        capture(dw, i, old_cache[l].data);
+      elsif found.mshr_hit | found.queued then
+        if exists p: prt_t do !old_prt[p].valid end then
+          snapshot(dw, i);
+          add_prt(dw, i, l, at);
+          if found.mshr_hit then
+            if MERGE_ON_FREE & beat & found.mshr = m then
+              cover "merge in the cycle its MSHR frees" true;
+              prt[at].filled := true;
+              prt[at].data := fill_data;
+            else
+              prt[at].linked := true;
+              prt[at].mshr := found.mshr;
+            end;
+          elsif MERGE_ON_MOVE & moved & move_line = l then
+            cover "merge in the cycle its queued miss moves" true;
+            prt[at].linked := true;
+            prt[at].mshr := move_to;
+          end;
+        else
+          outcome.kind := RP_REFUSE;
+          outcome.res := RES_MSHR;
+        end;
+      elsif !exists p: prt_t do !old_prt[p].valid end then
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_MSHR;
+      else
+        placed := false;
+        if !QUEUE_FIRST | !old_queue[0].valid then
+          for u: mshr_t do
+            if !placed & !old_mshr[u].valid then
+              target := u;
+              placed := true;
+            end;
+          end;
+        end;
+        if placed then
+          assert !(moved & move_to = target) "one MSHR given to two misses in a cycle";
+          cover "miss in the cycle a write to its line is answered"
+            (bresp & old_wtrack[0].line = l) | (aresp & old_atomq[0].line = l);
+          holds := found.holds;
+          if HOLD_SKIPS_ACKED & bresp & old_wtrack[0].line = l & holds > 0 then
+            holds := holds - 1;
+          end;
+          if HOLD_SKIPS_ACKED & aresp & old_atomq[0].line = l & holds > 0 then
+            holds := holds - 1;
+          end;
+          mshr[target].valid := true;
+          mshr[target].line := l;
+          mshr[target].hold := holds;
+          mshr[target].ar_sent := false;
+          for u: warp_t do mshr[target].fence_wait[u] := false; end;
+          snapshot(dw, i);
+          add_prt(dw, i, l, at);
+          prt[at].linked := true;
+          prt[at].mshr := target;
+        elsif !old_queue[QUEUE - 1].valid then
+          cover "miss queued" true;
+          for q: queue_t do
+            if !placed & !queue[q].valid then
+              queue[q].valid := true;
+              queue[q].line := l;
+              for u: warp_t do queue[q].fence_wait[u] := false; end;
+              placed := true;
+            end;
+          end;
+          snapshot(dw, i);
+          add_prt(dw, i, l, at);
+        else
+          outcome.kind := RP_REFUSE;
+          outcome.res := RES_MSHR;
+        end;
+      end;
+
+    case ST:
+      if found.mshr_hit | found.queued then
+        cover "store refused in the cycle its MSHR frees" beat & found.mshr_hit & found.mshr = m;
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_ORDER;
+      elsif old_wtrack[WTRACK - 1].valid then
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_WTRACK;
+      else
+        evict := true;
+        evict_line := l;
+        placed := false;
+        for t: wtrack_t do
+          if !placed & !wtrack[t].valid then
+            wtrack[t].valid := true;
+            wtrack[t].warp := dw;
+            wtrack[t].op := i;
+            wtrack[t].line := l;
+            wtrack[t].done := false;
+            placed := true;
+          end;
+        end;
+        warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
+      end;
+
+    case AMO, AMO_AQ:
+      if found.mshr_hit | found.queued then
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_ORDER;
+      elsif old_atomq[ATOMQ - 1].valid then
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_PORT;
+      else
+        evict := true;
+        evict_line := l;
+        placed := false;
+        for a: atomq_t do
+          if !placed & !atomq[a].valid then
+            atomq[a].valid := true;
+            atomq[a].warp := dw;
+            atomq[a].op := i;
+            atomq[a].line := l;
+            atomq[a].aq := (k = AMO_AQ);
+            atomq[a].done := false;
+            placed := true;
+          end;
+        end;
+        snapshot(dw, i);
+        warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
+      end;
+
+    case FENCE:
+      assert !in_flight(dw, ST) & !in_flight(dw, AMO) & !in_flight(dw, AMO_AQ)
+        "FENCE reached the L1D with writes of its warp in flight";
+      raise_floor(dw);
+    end;
+
+    if outcome.kind = RP_ACCEPT then
+      warp[dw].ops[i].st := OP_ACCEPTED;
+      if k = LD & found.hit then
+        retire(dw, i);
+      end;
+    else
+      -- refuse_seq is the wake sum before this cycle, so this cycle's frees make it stale
+      outcome.stale := wake[outcome.res] > 0;
+    end;
+    report[dw] := outcome;
+  end;
+
+  -- LINE VALID BITS
+  -- A fence's invalidation, then this cycle's install, then a store's eviction.
+  if invalidate then
+    for x: line_t do
+      cache[x].valid := false;
+      undefine cache[x].data;
+    end;
+  end;
+  if beat then
+    cache[fill_line].valid := true;
+    cache[fill_line].data := fill_data;
+  end;
+  if evict then
+    cache[evict_line].valid := false;
+    undefine cache[evict_line].data;
+  end;
+
+  if old_decide.valid & k = FENCE then
+    start_fence(dw, i);
+  end;
+  if fence_now then
+    start_fence(fence_warp, fence_op);
+  end;
+
+  -- TAG STAGE
+  if enter then
+    decide.valid := true;
+    decide.warp := w;
+    if FORWARD_TO_DECIDE | warp[w].ops[warp[w].next].kind = FENCE then
+      undefine decide.found;
+    else
+      look_up(warp[w].ops[warp[w].next].line, old_cache, old_mshr, old_queue, old_wtrack,
+              old_atomq, found);
+      decide.found := found;
+    end;
+    warp[w].mem := MI_PIPE;
+  else
+    decide.valid := false;
+    undefine decide.warp;
+    undefine decide.found;
+  end;
+
+  -- SCHEDULER
+  -- Waiters are woken oldest first, then a refusal arriving in this cycle joins as the
+  -- youngest and is woken if the cycle's frees of its resource reach it.
+  for res: res_t do
+    count[res] := 0;
+  end;
+  for x: rank_t do
+    if x < waiters then
+      v := warp[waitq[x]].res;
+      if (ORDER_WAKES_ALL & v = RES_ORDER & wake[RES_ORDER] > 0) | count[v] < wake[v] then
+        warp[waitq[x]].mem := MI_WOKEN;
+      end;
+      count[v] := count[v] + 1;
+    end;
+  end;
+
+  for u: warp_t do
+    if old_report[u].kind != RP_NONE then
+      assert warp[u].mem = MI_PIPE "report for a warp with no request";
+      if old_report[u].kind = RP_ACCEPT then
+        warp[u].next := warp[u].next + 1;
+        warp[u].mem := MI_IDLE;
+      else
+        v := old_report[u].res;
+        if old_report[u].stale
+           | (ARRIVAL_SEES_WAKE
+              & ((ORDER_WAKES_ALL & v = RES_ORDER & wake[RES_ORDER] > 0)
+                 | count[v] < wake[v])) then
+          cover "refusal woken at arrival" !old_report[u].stale;
+          warp[u].mem := MI_WOKEN;
+        else
+          warp[u].mem := MI_WAIT;
+          warp[u].res := v;
+          waitq[waiters] := u;
+          waiters := waiters + 1;
+        end;
+      end;
+    end;
+  end;
+
+  j := 0;
+  while j < waiters do
+    if warp[waitq[j]].mem = MI_WOKEN then
+      undefine warp[waitq[j]].res;
+      for x: rank_t do
+        if x >= j & x < waiters - 1 then waitq[x] := waitq[x + 1]; end;
+      end;
+      undefine waitq[waiters - 1];
+      waiters := waiters - 1;
+    else
+      j := j + 1;
+    end;
+  end;
+
+end;
+
+-- Each input that is absent has its own rule, so that a cycle without it is explored once.
+function can_clock(bresp: boolean; aresp: boolean): boolean;
+begin
+  return !all_done() & (bresp -> bcount > 0) & (aresp -> rspcount > 0);
+end;
+
+ruleset w: warp_t; m: mshr_t; bresp: boolean; aresp: boolean do
+  rule "cycle with request and R"
+    can_clock(bresp, aresp) & warp[w].mem = MI_ISSUED & r[m].valid
+  ==>
+  begin
+    clock(w, true, m, true, bresp, aresp);
+  end;
+end;
+
+ruleset w: warp_t; bresp: boolean; aresp: boolean do
+  rule "cycle with request"
+    can_clock(bresp, aresp) & warp[w].mem = MI_ISSUED
+  ==>
+  var done: boolean;
+  begin
+    done := false;
+    for m: mshr_t do
+      if !done then clock(w, true, m, false, bresp, aresp); done := true; end;
+    end;
+  end;
+end;
+
+ruleset m: mshr_t; bresp: boolean; aresp: boolean do
+  rule "cycle with R"
+    can_clock(bresp, aresp) & r[m].valid
+  ==>
+  var done: boolean;
+  begin
+    done := false;
+    for w: warp_t do
+      if !done then clock(w, false, m, true, bresp, aresp); done := true; end;
+    end;
+  end;
+end;
+
+ruleset bresp: boolean; aresp: boolean do
+  rule "cycle"
+    can_clock(bresp, aresp)
+  ==>
+  var done: boolean;
+  begin
+    done := false;
+    for w: warp_t do
+      for m: mshr_t do
+        if !done then clock(w, false, m, false, bresp, aresp); done := true; end;
+      end;
+    end;
+  end;
+end;
+
+-- L2 AND ANOTHER CORE
+ruleset u: mshr_t do
+  rule "L2 reads line"
+    ar[u].valid
+  ==>
+  begin
+    r[u].valid := true;
+    r[u].data := mem[ar[u].line];
+    ar[u].valid := false;
+    undefine ar[u].line;
+  end;
+end;
+
+rule "L2 performs write"
+  exists t: wtrack_t do wtrack[t].valid & !wtrack[t].done end
+==>
+var found: boolean;
+begin
+  found := false;
+  for t: wtrack_t do
+    if !found & wtrack[t].valid & !wtrack[t].done then
+      mem[wtrack[t].line] := mem[wtrack[t].line] + 1;
+      perform(wtrack[t].warp, wtrack[t].op, wtrack[t].line, mem[wtrack[t].line]);
+      wtrack[t].done := true;
+      bcount := bcount + 1;
+      found := true;
+    end;
+  end;
+end;
+
+rule "L2 performs atomic"
+  exists a: atomq_t do atomq[a].valid & !atomq[a].done end
+==>
+var found: boolean;
+var l: line_t;
+begin
+  found := false;
+  for a: atomq_t do
+    if !found & atomq[a].valid & !atomq[a].done then
+      l := atomq[a].line;
+      capture(atomq[a].warp, atomq[a].op, mem[l]);
+      mem[l] := mem[l] + 1;
+      perform(atomq[a].warp, atomq[a].op, l, mem[l]);
+      atomq[a].done := true;
+      atomq[a].ver := mem[l];
+      rspcount := rspcount + 1;
+      found := true;
+    end;
+  end;
+end;
+
+ruleset l: line_t do
+  rule "other core writes"
+    external_left > 0 & mem[l] < MAXV
+  ==>
+  begin
+    mem[l] := mem[l] + 1;
+    external_left := external_left - 1;
+  end;
+end;
+
+-- The clock can always tick, so the checker runs with stuttering detection: a state whose
+-- every successor is itself is a hang. The end state alternates so it is not taken for one.
+rule "all retired"
+  all_done()
+==>
+begin
+  if isundefined(ended) then ended := true; else ended := !ended; end;
+end;
+
+-- PROPERTIES
+invariant "one MSHR or queued miss per line"
+  forall x: mshr_t do forall y: mshr_t do
+    (x != y & mshr[x].valid & mshr[y].valid) -> mshr[x].line != mshr[y].line
+  end end
+  & forall q: queue_t do forall y: queue_t do
+    (q != y & queue[q].valid & queue[y].valid) -> queue[q].line != queue[y].line
+  end end
+  & forall x: mshr_t do forall q: queue_t do
+    (mshr[x].valid & queue[q].valid) -> mshr[x].line != queue[q].line
+  end end;
+
+invariant "no line is installed while it has a miss"
+  forall x: line_t do
+    cache[x].valid -> !line_has_mshr(x) & !line_queued(x)
+  end;
+
+invariant "pending requests wait on the miss of their own line"
+  forall p: prt_t do
+    (prt[p].valid & !prt[p].filled)
+    -> (prt[p].linked & mshr[prt[p].mshr].valid & mshr[prt[p].mshr].line = prt[p].line)
+       | (!prt[p].linked & line_queued(prt[p].line))
+  end;
+
+invariant "every waiting request is in the queue of waiters once"
+  forall x: warp_t do
+    (warp[x].mem = MI_WAIT) = (exists y: rank_t do y < waiters & waitq[y] = x end)
+  end;
