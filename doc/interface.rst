@@ -538,7 +538,7 @@ allocate on writes. A store or atomic removes its line from the L1D.
   in the L2 when the FENCE completed. FENCE is the only way to see another core's writes to a
   line that is already cached.
 - An LR or AMO with aq set behaves as if a FENCE followed it: the warp's later loads see the L2
-  as it was when the atomic's response arrived.
+  as it was when the response of the instruction's last lane arrived.
 - LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
   succeeds only if the same thread's reservation on that address is still valid. The L2 must
   clear a thread's reservation on any store or atomic by another thread to the reserved word.

@@ -249,13 +249,17 @@ of other warps holds as written.
 
 - Loads after a FENCE see every value that was in the L2 when the FENCE was issued, which
   includes every write that the L2 performed before answering an earlier access of the warp.
-  A write performed while the FENCE waits may or may not be seen.
+  A write performed while the FENCE waits may or may not be seen. The L1D RTL gives more: it
+  marks the MSHRs still open at the invalidation stale, so they install nothing, and loads see
+  the L2 as it was when the FENCE completed. The models do not check that stronger rule; the
+  L1D unit testbench does.
 - After an LR or AMO with aq, the warp's later loads see the L2 as it was when the response
   of the instruction's last lane arrived.
 - An aq atomic instruction starts its fence in the L1D when the response of its last lane
   arrives, and retires only after the invalidation, so the warp's later loads wait for it.
 - An atomic of a warp waits while the warp has an aq atomic in flight, so the L1D has at most
-  one fence per warp.
+  one fence per warp. The RTL has no such hold in the scheduler. Its L1D queues up to four
+  fences instead, which the models do not cover.
 - Each MSHR free wakes every waiter on ``WAIT_ORDER``. Oldest-first wake-up is kept for the
   other resources, because a waiter that gets an entry of one of them always frees an entry
   of the same resource later, and the models find no deadlock there.
