@@ -1,0 +1,42 @@
+#include <cstdio>
+#include <cstring>
+
+#include "sct_fp.h"
+
+using namespace sct;
+
+int main() {
+  char op[16];
+  unsigned rm;
+  unsigned a;
+  unsigned b;
+  unsigned c;
+  while (std::scanf("%15s %x %x %x %x", op, &rm, &a, &b, &c) == 5) {
+    FpResult r{0, 0};
+    if (!std::strcmp(op, "add")) r = fp_add(a, b, rm);
+    else if (!std::strcmp(op, "sub")) r = fp_sub(a, b, rm);
+    else if (!std::strcmp(op, "mul")) r = fp_mul(a, b, rm);
+    else if (!std::strcmp(op, "div")) r = fp_div(a, b, rm);
+    else if (!std::strcmp(op, "sqrt")) r = fp_sqrt(a, rm);
+    else if (!std::strcmp(op, "fmadd")) r = fp_fma(a, b, c, false, false, rm);
+    else if (!std::strcmp(op, "fmsub")) r = fp_fma(a, b, c, false, true, rm);
+    else if (!std::strcmp(op, "fnmsub")) r = fp_fma(a, b, c, true, false, rm);
+    else if (!std::strcmp(op, "fnmadd")) r = fp_fma(a, b, c, true, true, rm);
+    else if (!std::strcmp(op, "f2i")) r = fp_to_i32(a, rm);
+    else if (!std::strcmp(op, "f2u")) r = fp_to_u32(a, rm);
+    else if (!std::strcmp(op, "i2f")) r = fp_from_i32(a, rm);
+    else if (!std::strcmp(op, "u2f")) r = fp_from_u32(a, rm);
+    else if (!std::strcmp(op, "eq")) r = fp_eq(a, b);
+    else if (!std::strcmp(op, "lt")) r = fp_lt(a, b);
+    else if (!std::strcmp(op, "le")) r = fp_le(a, b);
+    else if (!std::strcmp(op, "min")) r = fp_min(a, b);
+    else if (!std::strcmp(op, "max")) r = fp_max(a, b);
+    else if (!std::strcmp(op, "class")) r = FpResult{fp_class(a), 0};
+    else {
+      std::fprintf(stderr, "unknown op %s\n", op);
+      return 2;
+    }
+    std::printf("%08x %02x\n", r.value, r.flags);
+  }
+  return 0;
+}

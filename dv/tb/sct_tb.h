@@ -1,0 +1,279 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "sct_kernel.h"
+#include "sct_mem.h"
+#include "sct_model.h"
+
+namespace sct {
+
+struct Options {
+  std::string elf;
+  std::string name = "test";
+  uint64_t seed = 1;
+  int read_latency = 24;
+  int write_latency = 24;
+  int atomic_latency = 12;
+  int jitter = 0;                // extra random latency, 0..jitter cycles
+  double ar_ready = 1.0;         // probability of ready per cycle
+  double aw_ready = 1.0;
+  double w_ready = 1.0;
+  double atom_ready = 1.0;
+  double done_ready = 1.0;
+  bool interleave = false;       // interleave R beats of different IDs
+  uint64_t watchdog = 20000;     // cycles without any event
+  uint64_t max_cycles = 1000000;
+  uint64_t reset_at = 0;         // cycle of a reset in mid-traffic, 0 for none
+  int reset_cycles = 4;
+  bool trace = false;
+  bool check_counters = true;
+  int sched_mode = 0;            // CTRL scheduling mode written before the first launch
+};
+
+// Failures collected over the run; the first few are printed as they happen.
+class Report {
+ public:
+  void fail(uint64_t cycle, const std::string& what);
+  int failures() const { return failures_; }
+  const std::string& first() const { return first_; }
+
+ private:
+  int failures_ = 0;
+  std::string first_;
+};
+
+// Words whose loads may legitimately return another thread's value, with every value they held.
+class History {
+ public:
+  void watch(const std::vector<AddrRange>& ranges, const Memory& memory);
+  void record(uint32_t addr, uint32_t bytes, const Memory& memory);
+  bool held(uint32_t word, uint32_t value) const;
+  bool watched(uint32_t addr) const;
+  const std::vector<uint32_t>& values(uint32_t word) const;
+
+ private:
+  std::vector<AddrRange> ranges_;
+  std::map<uint32_t, std::vector<uint32_t>> values_;
+};
+
+struct AxiPins;
+struct AtomPins;
+
+// The L2 and memory behind the AXI master.
+class AxiSlave {
+ public:
+  AxiSlave(Memory& memory, const Options& options, const KernelImage& image, Report& report,
+           History& history, std::mt19937_64& rng);
+  void reset();
+  void drive(AxiPins& pins, uint64_t cycle);
+  void sample(const AxiPins& pins, uint64_t cycle, bool in_reset);
+
+  std::function<void(uint32_t addr, uint32_t value)> on_poke;
+  std::function<void(uint32_t addr)> on_write;
+  uint64_t read_beats = 0;
+  uint64_t write_beats = 0;
+  uint64_t first_read_beat = 0;
+  uint64_t last_read_beat = 0;
+  uint64_t events = 0;
+  int outstanding() const { return static_cast<int>(reads_.size() + writes_.size() + responses_.size()); }
+
+ private:
+  struct Read {
+    uint32_t id;
+    uint32_t addr;
+    std::array<uint8_t, 128> data;
+    std::array<uint8_t, 4> resp;
+    uint64_t ready;
+    int beat;
+  };
+  struct WriteBeat {
+    std::array<uint8_t, 32> data;
+    uint32_t strb;
+    bool last;
+  };
+  struct Address {
+    uint32_t addr;
+    uint32_t len;
+  };
+  struct Response {
+    uint32_t resp;
+    uint64_t ready;
+  };
+  struct Poke {
+    uint32_t line;
+    uint32_t delay;
+    uint32_t addr;
+    uint32_t value;
+    bool armed;
+    uint64_t due;
+  };
+
+  void complete_writes(uint64_t cycle);
+  uint64_t latency(int base);
+
+  Memory& memory_;
+  const Options& options_;
+  Report& report_;
+  History& history_;
+  std::mt19937_64& rng_;
+  std::vector<AddrRange> read_errors_;
+  std::vector<AddrRange> write_errors_;
+  std::vector<Poke> pokes_;
+  std::deque<Read> reads_;
+  int current_ = -1;  // read whose beats are on R
+  std::deque<Address> addresses_;
+  std::deque<WriteBeat> write_data_;
+  std::deque<Address> writes_;
+  std::deque<Response> responses_;
+  bool ar_ready_ = false;
+  bool aw_ready_ = false;
+  bool w_ready_ = false;
+  bool r_valid_ = false;
+  bool b_valid_ = false;
+  // held-valid checks
+  bool ar_pending_ = false;
+  uint32_t ar_last_addr_ = 0;
+  uint32_t ar_last_id_ = 0;
+  bool aw_pending_ = false;
+  uint32_t aw_last_addr_ = 0;
+  bool w_pending_ = false;
+  uint32_t w_last_strb_ = 0;
+};
+
+// Performed atomic, in the order the L2 received it.
+struct AtomicEvent {
+  uint32_t id;
+  uint8_t op;
+  uint32_t addr;
+  uint32_t data;
+  uint32_t response;
+  bool error;
+};
+
+class AtomSlave {
+ public:
+  AtomSlave(Memory& memory, const Options& options, const KernelImage& image, Report& report,
+            History& history, std::mt19937_64& rng);
+  void reset();
+  void drive(AtomPins& pins, uint64_t cycle);
+  void sample(const AtomPins& pins, uint64_t cycle, bool in_reset);
+  void clear_reservations(uint32_t addr, uint32_t bytes);
+
+  std::function<void(const AtomicEvent&)> on_atomic;
+  uint64_t requests = 0;
+  uint64_t events = 0;
+  int outstanding() const { return static_cast<int>(responses_.size()); }
+
+ private:
+  struct Response {
+    uint32_t data;
+    bool error;
+    uint64_t ready;
+  };
+  Memory& memory_;
+  const Options& options_;
+  Report& report_;
+  History& history_;
+  std::mt19937_64& rng_;
+  std::vector<AddrRange> errors_;
+  std::map<uint32_t, uint32_t> reservations_;  // thread id to word
+  std::deque<Response> responses_;
+  bool req_ready_ = false;
+  bool rsp_valid_ = false;
+};
+
+// Lockstep comparison of the retire trace against the reference model.
+class Checker {
+ public:
+  Checker(Model& model, Report& report, const Options& options, History& history, int partitions,
+          int warps_per_partition);
+
+  void issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t mask, bool replay, int rd, bool rd_we,
+             int trap, uint32_t fcsr, int pipe);
+  void writeback(uint64_t cycle, int part, int port, int lwarp, int rd, bool rd_we, uint32_t mask, bool whole,
+                 bool last, uint32_t fflags, const uint32_t* data);
+  void init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_t regs);
+  void abort(uint64_t cycle, int slot, bool value);
+  void context(int slot, uint32_t cta, uint32_t warp_in_cta, uint32_t launch_mask, uint32_t regs, uint32_t threads);
+  void atomic(uint64_t cycle, const AtomicEvent& event);
+  // Completion report of a CTA: checks that nothing of it is still in flight.
+  void cta_reported(uint64_t cycle, int cta, bool trapped);
+  void finish(uint64_t cycle);
+  void raise_pending_issue_traps(int cta);
+  // Stores of an aborted CTA may or may not reach memory.
+  bool stored_by_trapped_cta(uint32_t word) const;
+
+  uint64_t issued[2] = {0, 0};
+  uint64_t pipe_issues[2][5] = {};
+  uint64_t events = 0;
+  uint64_t instructions = 0;
+  uint64_t settled_racy = 0;
+  std::function<void(int slot, uint32_t pc)> on_issue;
+
+ private:
+  struct AtomicLane {
+    uint64_t serial;
+    int lane;
+    AtomicRequest request;
+  };
+  struct AtomicInstr {
+    uint32_t expected = 0;
+    uint32_t seen = 0;
+    std::array<uint32_t, kWarpSize> response{};
+    std::array<bool, kWarpSize> error{};
+  };
+  struct Pending {
+    ExecRecord rec;
+    uint32_t covered = 0;
+    uint64_t serial = 0;
+    uint64_t cycle = 0;
+  };
+  struct SlotState {
+    int warp = -1;
+    bool init_seen = false;
+    uint32_t init_pc = 0;
+    uint32_t init_mask = 0;
+    uint32_t init_regs = 0;
+    bool ctx_seen = false;
+    uint32_t ctx_cta = 0;
+    uint32_t ctx_warp = 0;
+    uint32_t ctx_mask = 0;
+    uint32_t ctx_regs = 0;
+    uint32_t ctx_threads = 0;
+    bool aborted = false;
+    bool after_trap = false;  // issued past its own trap
+    uint64_t abort_cycle = 0;
+    int no_result_inflight = 0;
+    std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
+  };
+
+  int bind(uint64_t cycle, int slot);
+  void settle(uint64_t cycle, Pending& pending, int slot, int lane, uint32_t value);
+  int warp_slot(int part, int lwarp) const;
+  uint32_t done_lanes(int warp) const;
+
+  Model& model_;
+  Report& report_;
+  const Options& options_;
+  History& history_;
+  int partitions_;
+  int warps_per_partition_;
+  std::vector<SlotState> slots_;
+  std::map<uint32_t, Pending> pending_;  // key slot, fp, rd
+  std::map<uint32_t, std::deque<AtomicLane>> atomic_expect_;  // per thread id, program order
+  std::map<uint64_t, AtomicInstr> atomic_instr_;
+  uint64_t serial_ = 0;
+  std::vector<bool> warp_bound_;
+  std::map<uint32_t, int> stored_by_;  // word to the CTA of its last global store
+};
+
+}  // namespace sct

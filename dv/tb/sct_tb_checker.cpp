@@ -1,0 +1,410 @@
+#include <cstdio>
+
+#include "sct_tb.h"
+
+namespace sct {
+
+namespace {
+
+uint32_t pending_key(int slot, bool fp, int rd) {
+  return (static_cast<uint32_t>(slot) << 6) | (fp ? 32u : 0u) | static_cast<uint32_t>(rd);
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof(text), "%08x", value);
+  return text;
+}
+
+}  // namespace
+
+Checker::Checker(Model& model, Report& report, const Options& options, History& history, int partitions,
+                 int warps_per_partition)
+    : model_(model),
+      report_(report),
+      options_(options),
+      history_(history),
+      partitions_(partitions),
+      warps_per_partition_(warps_per_partition),
+      slots_(static_cast<size_t>(partitions * warps_per_partition)) {}
+
+int Checker::warp_slot(int part, int lwarp) const { return lwarp * partitions_ + part; }
+
+uint32_t Checker::done_lanes(int warp) const {
+  const ConvState& conv = model_.warps[static_cast<size_t>(warp)].conv;
+  return conv.mask_of(ThreadState::EXITED) | conv.mask_of(ThreadState::UNLAUNCHED);
+}
+
+// SLOT BINDING
+int Checker::bind(uint64_t cycle, int slot) {
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  if (s.warp >= 0) return s.warp;
+  if (!s.ctx_seen || !s.init_seen) {
+    report_.fail(cycle, "issue on warp slot " + std::to_string(slot) + " before its launch was seen");
+    return -1;
+  }
+  warp_bound_.resize(model_.warps.size(), false);
+  int found = -1;
+  for (size_t c = 0; c < model_.ctas.size() && found < 0; c++) {
+    const Cta& cta = model_.ctas[c];
+    if (cta.rejected || cta.launch.cta != s.ctx_cta || s.ctx_warp >= cta.warps.size()) continue;
+    int warp = cta.warps[s.ctx_warp];
+    if (!warp_bound_[static_cast<size_t>(warp)]) found = warp;
+  }
+  if (found < 0) {
+    report_.fail(cycle, "warp slot " + std::to_string(slot) + " holds CTA " + std::to_string(s.ctx_cta) +
+                            " warp " + std::to_string(s.ctx_warp) + ", which no launch left unplaced");
+    return -1;
+  }
+  Warp& w = model_.warps[static_cast<size_t>(found)];
+  const Launch& l = model_.ctas[static_cast<size_t>(w.cta)].launch;
+  if (s.init_mask != w.launch_mask || s.ctx_mask != w.launch_mask)
+    report_.fail(cycle, "warp slot " + std::to_string(slot) + " launch mask " + hex(s.init_mask) + ", expected " +
+                            hex(w.launch_mask));
+  if (s.init_pc != l.pc || s.init_regs != l.regs || s.ctx_regs != l.regs || s.ctx_threads != l.threads)
+    report_.fail(cycle, "warp slot " + std::to_string(slot) + " launched with the wrong PC, registers or size");
+  warp_bound_[static_cast<size_t>(found)] = true;
+  w.slot = slot;
+  s.warp = found;
+  return found;
+}
+
+void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_t regs) {
+  events++;
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  if (s.warp >= 0) {
+    const Warp& old = model_.warps[static_cast<size_t>(s.warp)];
+    bool idle = s.no_result_inflight == 0;
+    for (const auto& [key, pending] : pending_)
+      if (static_cast<int>(key >> 6) == slot) idle = false;
+    if (!(old.finished || old.stopped) || (!idle && !s.aborted))
+      report_.fail(cycle, "warp slot " + std::to_string(slot) + " launched again while its warp is still running");
+  }
+  for (auto it = pending_.begin(); it != pending_.end();) {
+    if (static_cast<int>(it->first >> 6) == slot) it = pending_.erase(it);
+    else ++it;
+  }
+  s.warp = -1;
+  s.init_seen = true;
+  s.init_pc = pc;
+  s.init_mask = mask;
+  s.init_regs = regs;
+  s.aborted = false;
+  s.after_trap = false;
+  s.no_result_inflight = 0;
+  s.memory_recent.clear();
+}
+
+void Checker::context(int slot, uint32_t cta, uint32_t warp_in_cta, uint32_t launch_mask, uint32_t regs,
+                      uint32_t threads) {
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  s.ctx_seen = true;
+  s.ctx_cta = cta;
+  s.ctx_warp = warp_in_cta;
+  s.ctx_mask = launch_mask;
+  s.ctx_regs = regs;
+  s.ctx_threads = threads;
+}
+
+void Checker::abort(uint64_t cycle, int slot, bool value) {
+  events++;
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  if (!value) return;
+  s.aborted = true;
+  s.abort_cycle = cycle;
+  if (s.warp >= 0) {
+    const Warp& w = model_.warps[static_cast<size_t>(s.warp)];
+    raise_pending_issue_traps(w.cta);
+    if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
+      report_.fail(cycle, "warp slot " + std::to_string(slot) + " aborted, but the model sees no trap in its CTA");
+    model_.abort_cta(w.cta);
+  }
+}
+
+// ISSUE
+void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t mask, bool replay, int rd,
+                    bool rd_we, int trap, uint32_t fcsr, int pipe) {
+  events++;
+  issued[part]++;
+  if (pipe >= 0 && pipe < 5) pipe_issues[part][pipe]++;
+  int slot = warp_slot(part, lwarp);
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  std::string where = "slot " + std::to_string(slot) + " pc " + hex(pc) + " mask " + hex(mask);
+  if (s.aborted && cycle > s.abort_cycle + 1) report_.fail(cycle, "issue after abort: " + where);
+  if (options_.trace)
+    std::printf("%8llu issue %s%s\n", static_cast<unsigned long long>(cycle), where.c_str(), replay ? " replay" : "");
+
+  if (replay) {
+    bool known = false;
+    for (const auto& [recent_pc, recent_mask] : s.memory_recent)
+      known = known || (recent_pc == pc && (mask & ~recent_mask) == 0);
+    if (!known && !s.after_trap) report_.fail(cycle, "replay of a memory instruction that is not in flight: " + where);
+    return;
+  }
+
+  int warp = bind(cycle, slot);
+  if (warp < 0) return;
+  Warp& w = model_.warps[static_cast<size_t>(warp)];
+  if (w.stopped) {
+    // Instructions after a trap may issue until the abort arrives, but must have no effect: their
+    // writebacks are ignored, and final memory and the atomic port show any store or atomic.
+    if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
+      report_.fail(cycle, "issue on a warp that the model has stopped: " + where);
+    s.after_trap = true;
+    return;
+  }
+  if (on_issue) on_issue(slot, pc);
+
+  uint32_t model_pc = 0;
+  uint32_t model_mask = 0;
+  bool has = model_.current_group(warp, model_pc, model_mask);
+  if (!has || model_pc != pc || model_mask != mask) {
+    if (!model_.take_alternative(warp, pc, mask)) {
+      std::string expected = has ? ("pc " + hex(model_pc) + " mask " + hex(model_mask)) : "no group to run";
+      report_.fail(cycle, "issue mismatch on " + where + ", model expects " + expected + " (CTA " +
+                              std::to_string(model_.ctas[static_cast<size_t>(w.cta)].launch.cta) + " warp " +
+                              std::to_string(w.warp_in_cta) + ", instruction " +
+                              disassemble(decode(model_.mem.read32(pc))) + ")");
+      w.stopped = true;
+      return;
+    }
+  }
+
+  uint32_t trap_mask = 0;
+  uint8_t model_trap = model_.issue_trap(warp, trap_mask);
+  if (trap != CAUSE_NONE || model_trap != CAUSE_NONE) {
+    if (trap != model_trap)
+      report_.fail(cycle, "issue-time trap cause " + std::to_string(trap) + ", model expects " +
+                              std::to_string(model_trap) + ": " + where);
+    model_.raise_issue_trap(warp);
+    return;
+  }
+  if (((fcsr >> 5) & 7) != ((w.fcsr >> 5) & 7u))
+    report_.fail(cycle, "issue carries frm " + std::to_string((fcsr >> 5) & 7) + ", model has " +
+                            std::to_string((w.fcsr >> 5) & 7) + ": " + where);
+
+  size_t warnings_before = model_.warnings.size();
+  ExecRecord rec = model_.step(warp);
+  instructions++;
+  for (size_t i = warnings_before; i < model_.warnings.size(); i++)
+    report_.fail(cycle, model_.warnings[i] + ": " + where + " " + disassemble(rec.insn));
+
+  if (rec.writes_rd && (!rd_we || rd != ((rec.rd_fp ? 32 : 0) | rec.rd)))
+    report_.fail(cycle, "issued micro-op names destination " + std::to_string(rd) + ", model expects " +
+                            std::to_string((rec.rd_fp ? 32 : 0) | rec.rd) + ": " + where);
+  if (rec.is_global_store) {
+    for (int lane = 0; lane < kWarpSize; lane++)
+      if (((rec.mask & ~rec.trap_mask) >> lane) & 1) stored_by_[rec.addr[static_cast<size_t>(lane)] & ~3u] = w.cta;
+  }
+  if (rec.is_memory) {
+    s.memory_recent.push_back({pc, mask});
+    if (s.memory_recent.size() > 4) s.memory_recent.pop_front();
+  }
+
+  uint64_t serial = ++serial_;
+  if (rec.atomic_mask != 0) {
+    AtomicInstr& instr = atomic_instr_[serial];
+    instr.expected = rec.atomic_mask;
+    for (int lane = 0; lane < kWarpSize; lane++)
+      if ((rec.atomic_mask >> lane) & 1) atomic_expect_[rec.atomic[lane].id].push_back(AtomicLane{serial, lane, rec.atomic[lane]});
+  }
+  if (rec.writes_rd) {
+    uint32_t key = pending_key(slot, rec.rd_fp, rec.rd);
+    if (pending_.count(key) != 0)
+      report_.fail(cycle, "two instructions in flight write the same register: " + where);
+    Pending& p = pending_[key];
+    p.rec = rec;
+    p.covered = 0;
+    p.serial = serial;
+    p.cycle = cycle;
+  } else {
+    s.no_result_inflight++;
+  }
+}
+
+// WRITEBACK
+void Checker::settle(uint64_t cycle, Pending& p, int slot, int lane, uint32_t value) {
+  const ExecRecord& rec = p.rec;
+  int warp = rec.warp;
+  std::string where = "slot " + std::to_string(slot) + " pc " + hex(rec.pc) + " lane " + std::to_string(lane) +
+                      " " + disassemble(rec.insn);
+  uint32_t expected = rec.value[static_cast<size_t>(lane)];
+  bool deferred = (rec.defer_mask >> lane) & 1;
+  if (!deferred) {
+    if (value != expected)
+      report_.fail(cycle, "result " + hex(value) + ", model expects " + hex(expected) + ": " + where);
+    return;
+  }
+  switch (rec.defer) {
+    case Defer::ATOMIC: {
+      auto it = atomic_instr_.find(p.serial);
+      if (it == atomic_instr_.end() || !((it->second.seen >> lane) & 1)) {
+        report_.fail(cycle, "atomic result written back before its request was performed: " + where);
+        break;
+      }
+      if (value != it->second.response[static_cast<size_t>(lane)])
+        report_.fail(cycle, "atomic result " + hex(value) + ", the L2 answered " +
+                                hex(it->second.response[static_cast<size_t>(lane)]) + ": " + where);
+      break;
+    }
+    case Defer::RACY_LOAD: {
+      uint32_t addr = rec.addr[static_cast<size_t>(lane)];
+      uint32_t shift = 8 * (addr & 3);
+      uint32_t bytes = rec.insn.size;
+      uint32_t word_mask = bytes == 4 ? 0xFFFFFFFFu : ((1u << (8 * bytes)) - 1);
+      bool ok = value == expected;
+      // Another thread's store may have reached the L2 first, or not yet.
+      if (!ok) {
+        for (uint32_t held : history_.values(addr & ~3u)) {
+          uint32_t raw = (held >> shift) & word_mask;
+          if (rec.insn.sign_ext && bytes < 4 && ((raw >> (8 * bytes - 1)) & 1)) raw |= ~word_mask;
+          if (raw == value) ok = true;
+        }
+        if (ok) settled_racy++;
+      }
+      if (!ok) report_.fail(cycle, "load returned " + hex(value) + ", which the word never held (model " + hex(expected) + "): " + where);
+      break;
+    }
+    case Defer::SFU_APPROX: {
+      std::string why;
+      if (!sfu_within_bounds(rec.insn.sfu, rec.source[static_cast<size_t>(lane)], value, why))
+        report_.fail(cycle, "SFU result out of bounds, " + why + ": " + where);
+      break;
+    }
+    default:
+      break;
+  }
+  model_.settle(warp, rec.rd_fp, rec.rd, lane, value);
+}
+
+void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, bool rd_we, uint32_t mask, bool whole,
+                        bool last, uint32_t fflags, const uint32_t* data) {
+  events++;
+  int slot = warp_slot(part, lwarp);
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  bool fp = (rd & 32) != 0;
+  int num = rd & 31;
+  if (options_.trace)
+    std::printf("%8llu wb    slot %d port %d rd %s%d mask %08x%s%s\n", static_cast<unsigned long long>(cycle), slot,
+                port, fp ? "f" : "x", num, mask, whole ? " whole" : "", last ? " last" : "");
+  if (!rd_we || (!fp && num == 0)) {
+    if (!last) return;
+    if (s.no_result_inflight <= 0) {
+      if (!s.aborted && !s.after_trap)
+        report_.fail(cycle, "retirement on slot " + std::to_string(slot) + " with no instruction in flight");
+    } else {
+      s.no_result_inflight--;
+    }
+    return;
+  }
+  auto it = pending_.find(pending_key(slot, fp, num));
+  if (it == pending_.end()) {
+    if (!s.aborted && !s.after_trap)
+      report_.fail(cycle, "writeback of " + std::string(fp ? "f" : "x") + std::to_string(num) + " on slot " +
+                              std::to_string(slot) + " with no instruction in flight for it");
+    return;
+  }
+  Pending& p = it->second;
+  const ExecRecord& rec = p.rec;
+  std::string where = "slot " + std::to_string(slot) + " pc " + hex(rec.pc) + " " + disassemble(rec.insn);
+  uint32_t outside = mask & ~rec.mask;
+  if (outside != 0) {
+    if (!whole || (outside & ~done_lanes(rec.warp)) != 0)
+      report_.fail(cycle, "writeback mask " + hex(mask) + " covers lanes of another group (instruction mask " +
+                              hex(rec.mask) + "): " + where);
+  }
+  bool control = is_control(rec.insn.op);
+  if ((mask & rec.mask & ~rec.value_mask) != 0 && !control)
+    report_.fail(cycle, "writeback mask " + hex(mask) + " writes lanes that trapped: " + where);
+  if ((mask & p.covered) != 0 && port == 3 && !whole)
+    report_.fail(cycle, "lanes " + hex(mask & p.covered) + " written back twice: " + where);
+  for (int lane = 0; lane < kWarpSize; lane++) {
+    if (((mask & rec.value_mask) >> lane) & 1) settle(cycle, p, slot, lane, data[lane]);
+  }
+  p.covered |= mask;
+  if (!last) return;
+  // An abort may drop the lanes a memory instruction still had to do.
+  if ((rec.value_mask & ~p.covered) != 0 && !s.aborted)
+    report_.fail(cycle, "instruction retired without writing lanes " + hex(rec.value_mask & ~p.covered) + ": " +
+                            where);
+  if (fflags != rec.fflags)
+    report_.fail(cycle, "fflags " + hex(fflags) + ", model expects " + hex(rec.fflags) + ": " + where);
+  model_.clear_pending(rec.warp, fp, num);
+  atomic_instr_.erase(p.serial);
+  pending_.erase(it);
+}
+
+// ATOMIC PORT
+void Checker::atomic(uint64_t cycle, const AtomicEvent& event) {
+  auto& queue = atomic_expect_[event.id];
+  char text[200];
+  if (queue.empty()) {
+    std::snprintf(text, sizeof(text), "atomic request id %u op %u addr %08x data %08x that no instruction made",
+                  event.id, event.op, event.addr, event.data);
+    report_.fail(cycle, text);
+    return;
+  }
+  AtomicLane expect = queue.front();
+  queue.pop_front();
+  const AtomicRequest& r = expect.request;
+  if (r.op != event.op || r.addr != event.addr || r.data != event.data) {
+    std::snprintf(text, sizeof(text),
+                  "atomic request id %u op %u addr %08x data %08x, model expects op %u addr %08x data %08x", event.id,
+                  event.op, event.addr, event.data, r.op, r.addr, r.data);
+    report_.fail(cycle, text);
+  }
+  auto it = atomic_instr_.find(expect.serial);
+  if (it != atomic_instr_.end()) {
+    it->second.seen |= 1u << expect.lane;
+    it->second.response[static_cast<size_t>(expect.lane)] = event.response;
+  }
+  if (!event.error) model_.apply_atomic(event.op, event.addr, event.data, event.response, event.response == 0);
+}
+
+// A trap raised before issue is seen by the model only when its CTA aborts or reports.
+void Checker::raise_pending_issue_traps(int cta) {
+  for (int warp : model_.ctas[static_cast<size_t>(cta)].warps) {
+    uint32_t pc;
+    uint32_t mask;
+    uint32_t trap_mask;
+    if (model_.current_group(warp, pc, mask) && model_.issue_trap(warp, trap_mask) != CAUSE_NONE)
+      model_.raise_issue_trap(warp);
+  }
+}
+
+void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
+  for (size_t slot = 0; slot < slots_.size(); slot++) {
+    SlotState& s = slots_[slot];
+    if (s.warp < 0 || model_.warps[static_cast<size_t>(s.warp)].cta != cta) continue;
+    int inflight = s.no_result_inflight;
+    for (const auto& [key, pending] : pending_)
+      if ((key >> 6) == slot) inflight++;
+    if (inflight != 0 && !trapped)
+      report_.fail(cycle, "CTA completion reported with " + std::to_string(inflight) +
+                              " instructions still in flight on slot " + std::to_string(slot));
+  }
+}
+
+bool Checker::stored_by_trapped_cta(uint32_t word) const {
+  auto it = stored_by_.find(word & ~3u);
+  return it != stored_by_.end() && model_.ctas[static_cast<size_t>(it->second)].trapped;
+}
+
+void Checker::finish(uint64_t cycle) {
+  for (const auto& [key, p] : pending_) {
+    int slot = static_cast<int>(key >> 6);
+    if (slots_[static_cast<size_t>(slot)].aborted) continue;
+    report_.fail(cycle, "instruction never retired: slot " + std::to_string(slot) + " pc " + hex(p.rec.pc) + " " +
+                            disassemble(p.rec.insn));
+  }
+  for (const auto& [id, queue] : atomic_expect_) {
+    for (const AtomicLane& lane : queue) {
+      int slot = static_cast<int>(id >> 5);
+      if (slot < static_cast<int>(slots_.size()) && slots_[static_cast<size_t>(slot)].aborted) continue;
+      report_.fail(cycle, "atomic request of thread " + std::to_string(id) + " at " + hex(lane.request.addr) +
+                              " never reached the atomic port");
+    }
+  }
+}
+
+}  // namespace sct

@@ -1,0 +1,2 @@
+#define FMA_SAME_SOURCE
+#include "fma_peak.S"

@@ -1,0 +1,2 @@
+#define SPIN_VARIANT 3
+#include "spinlock.S"

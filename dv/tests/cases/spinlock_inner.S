@@ -1,0 +1,2 @@
+#define SPIN_VARIANT 2
+#include "spinlock.S"

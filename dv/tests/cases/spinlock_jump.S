@@ -1,0 +1,2 @@
+#define SPIN_VARIANT 1
+#include "spinlock.S"
