@@ -48,7 +48,7 @@ unit-%:
 	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs $(JOBS)
 
 top:
-	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS)
 
 # MUTANTS
 mutants:
