@@ -22,14 +22,14 @@ not exist yet says so.
        reads the old lock value forever.
      - high
      - Atomics evict their line like stores.
-     - Top-level test ``load_amo_load`` and the TTAS lock test ``lock_ttas``.
+     - Top-level test ``dr01`` (load, AMO and load by one thread, then a TTAS lock over four warps).
    * - DR-02
      - A spin loop with a divergent branch inside it. Each divergence restarted the backward
        branch count, which never reached the limit, so the lock holder at a higher PC never ran.
      - high
      - The count restarts only when the warp yields.
-     - Spin-lock variant ``spinlock_inner_branch``; convergence unit test; formal progress
-       check of sct_converge.
+     - Spin-lock variant ``spinlock_inner``; convergence unit test; formal progress check of
+       sct_converge.
    * - DR-03
      - The lock holder branches backward into a long critical-section loop at a lower PC and
        yields. The spinners never yielded because no thread was ready, so the holder never
@@ -37,20 +37,20 @@ not exist yet says so.
      - high
      - The limit triggers when any thread outside the group is ready or yielded. Yielded threads
        return when a selection finds no ready thread.
-     - Spin-lock variant ``spinlock_low_critical``; convergence unit test.
+     - Spin-lock variant ``spinlock_below``; convergence unit test.
    * - DR-04
      - The first write of a register is partial (divergent). The merge read the bank row and
        kept a previous CTA's data in the other lanes, which a later convergent store exposed.
      - high
      - A write to a register whose written bit is clear merges with zeros and skips the read.
-     - Collector unit test (first partial write); top-level test ``reuse_slot_partial_write``.
+     - Collector unit test (first partial write); top-level test ``back_to_back``.
    * - DR-05
      - A load split over lines L and L+1 was written back per line with a widened mask, so each
        line's writeback clobbered the other's lanes. Two merges into one row could also overlap.
      - high
      - Global-load writebacks write exactly their line's lanes, and a merge holds its bank for
        the read and the write.
-     - Top-level test ``load_cross_line``; collector unit test of back-to-back merges.
+     - Top-level test ``line_cross``; collector unit test of back-to-back merges.
    * - DR-06
      - Three warps spinning with amoswap keep an atomic in flight on the lock's line. The
        holder's load of a counter in that line was refused on every replay.
@@ -58,62 +58,60 @@ not exist yet says so.
      - Atomic ordering is per warp, at issue. A warp's loads and stores wait for its own atomics,
        and its atomics wait for its own stores and load misses. No line-based refusal of loads
        for atomics.
-     - Top-level test ``lock_counter_same_line``.
+     - Top-level test ``spinlock_warps``.
    * - DR-07
      - A refused request replays after an early wake-up and is refused again, and nothing wakes it
        afterwards.
      - high
      - Each refusal records its resource and the wake count it saw. It is woken when that resource
        frees, or at once if it freed since. Waiters are woken one per freed entry, oldest first.
-     - Scheduler unit test (refusal after the free); top-level test ``mshr_full_replay``;
-       message-level protocol model.
+     - Scheduler unit test (refusal after the free); top-level tests ``mshr_full`` and
+       ``store_behind_mshr``; message-level protocol model.
    * - DR-08
      - A load partly accepted and partly in the replay queue when its CTA aborts. Dropping the
        entry left its scoreboard entry and memory hold set, so the drain never finished.
      - high
      - An instruction retires exactly once, also when its remaining lanes are dropped or end in
        an error. Launch resets the warp's scheduler state.
-     - Scheduler unit test (abort of a partly accepted load); top-level test
-       ``abort_gather_relaunch``.
+     - Scheduler unit test (abort of a partly accepted load); top-level test ``gather_err``.
    * - DR-09
      - Another core writes data and then a flag. This core reads the flag with an atomic, runs
        FENCE and loads the data, but merges into a refill read before the fence.
      - high
      - FENCE waits for the MSHRs and queued misses present at the fence before it invalidates.
-     - Top-level test ``fence_behind_refill``; message-level protocol model; L1D unit test.
+     - Top-level test ``fence_poke``; message-level protocol model; L1D unit test.
    * - DR-10
      - Copy kernel with 32 MSHRs covering exactly 128 cycles. A refused miss came back through
        the replay path, so each MSHR was reused after about 142 cycles.
      - high
      - An eight-entry miss queue holds misses that find every MSHR busy, and a freed MSHR is
        reallocated in the next cycle.
-     - Copy-kernel bandwidth test ``copy_bandwidth``.
+     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues).
    * - DR-11
      - Copy kernel on the Large build. One shared 16-lane LSU input needed up to 1.35 beats a
        cycle, and two LSU collector units capped each partition below the target.
      - high
      - One LSU input per partition, and up to three collector units may hold LSU instructions.
-     - Copy-kernel bandwidth test on the Large build (not yet run: the Large build does not run
-       the top-level tests yet).
+     - Copy-kernel bandwidth test ``copy_large`` (the target is missed, see the known issues).
    * - DR-12
      - Copy-kernel stores. A 32-entry write tracker refilled through the replay path is reused
        after about 146 cycles.
      - high
      - A 48-entry write tracker.
-     - Copy-kernel bandwidth test ``copy_bandwidth``.
+     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues).
    * - DR-13
      - Random-source FMA kernel. A collector unit held through both beats and the wait for the
        pipe needs about 3.5 of 4 units at the target rate.
      - medium
      - Each pipe has a staging register for one whole instruction, so a unit frees as soon as
        its operands are complete.
-     - FMA throughput test ``fma_random_sources``.
+     - FMA throughput test ``fma_random``.
    * - DR-14
      - The L1D tags are 5,120 bits, over the macro threshold, and one macro port could not take
        the lookups, invalidates and fills of the copy kernel.
      - medium
      - Cache tags and valid bits are flops, a stated exception to the macro rule.
-     - Synthesis report of the L1D (not yet run) and the copy-kernel test.
+     - Synthesis report of the L1D (not yet run) and the copy-kernel test ``copy``.
    * - DR-15
      - Warp A misses on line L and the refill reads a word X as 0. Warp B then runs an AMO on X,
        which reaches the L2 first. B's next load of X merges into A's refill and reads 0, and the
@@ -121,7 +119,7 @@ not exist yet says so.
      - high
      - An atomic to a line with an MSHR or queued miss is refused, and a miss holds its read
        address while an atomic to its line is in flight.
-     - Top-level test ``atomic_vs_refill``; message-level protocol model.
+     - Top-level test ``amo_refill``; message-level protocol model; L1D unit test.
    * - DR-16
      - All lanes spin on ``amoswap; beqz crit; j loop``. The only backward transfer is a JAL, so a
        count of backward branches never reaches the limit and the lock holder never runs.
@@ -135,25 +133,27 @@ not exist yet says so.
      - high
      - ``cb.add`` ORs the group into participation and keeps arrivals. Both masks clear when the
        barrier is released.
-     - Convergence unit test (add after waits); top-level test ``cb_nested_calls``.
+     - Convergence unit test (add after waits). The top-level test of this case is not written
+       yet.
    * - DR-18
      - A second kernel is loaded at the address of a completed one. Fetch hits the old lines in
        the instruction cache and runs the old code.
      - high
      - An APB instruction-cache invalidation with a busy status. Launches wait for it, and
        refills in flight when it starts are not installed.
-     - Top-level test ``icache_invalidate``.
+     - Top-level test ``icache_inval``.
    * - DR-19
      - Two cores share the L2. Core 1 holds a counter line in its L1D, core 0 updates the counter
        under a lock, and core 1 takes the lock with ``amoswap.w.aq`` and then hits the stale line.
      - high
      - After the response of an LR or AMO with aq set, the L1D performs the FENCE wait and
        invalidation before the warp's next memory access.
-     - Top-level test ``acquire_stale_line``; message-level protocol model.
+     - Top-level test ``acquire`` (one core; the harness changes the line behind the core);
+       message-level protocol model.
    * - DR-20
      - Fifteen older warps poll a flag that the youngest warp must set. With greedy-then-oldest
        issue and a saturated ALU, the youngest warp never issues its store.
      - high
      - A warp that has been ready and passed over for a fixed number of cycles gets priority for
        the next issue and the next free collector unit.
-     - Scheduler unit test (starvation); top-level test ``young_warp_starvation``.
+     - Scheduler unit test (starvation); top-level test ``starvation``.
