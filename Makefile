@@ -16,11 +16,11 @@ KNOWN_ISSUES := dv/known_issues.txt
 # Tool-specific targets: elab, synthesis and the second simulator.
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants formal formal-long model clean
+.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants coverage formal formal-long model clean
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal coverage mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -49,6 +49,10 @@ unit-%:
 
 top:
 	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS)
+
+# COVERAGE
+coverage:
+	@$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov --known $(KNOWN_ISSUES) --jobs $(JOBS)
 
 # MUTANTS
 mutants:
