@@ -56,7 +56,7 @@ coverage:
 
 # MUTANTS
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --jobs $(JOBS)
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --known $(KNOWN_ISSUES) --jobs 2 --parallel 4
 
 # FORMAL
 # Each entry is <folder>:<task>; the bounded latency task of sct_converge runs outside CI.

@@ -41,6 +41,16 @@ def locate(lines, number, text):
     return min(matches, key=lambda i: abs(i - (number - 1)))
 
 
+def listed_survivors(path):
+    """Mutants named in the known-issues list as surviving, with their reasons."""
+    listed = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        if line.startswith("mutant "):
+            name, _, reason = line[7:].partition(":")
+            listed[name.strip()] = reason.strip()
+    return listed
+
+
 def run_mutant(row, build, jobs):
     tree = pathlib.Path(build) / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
@@ -77,7 +87,9 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--known", default="dv/known_issues.txt")
     args = parser.parse_args()
+    listed = listed_survivors(args.known)
 
     with open(args.table) as handle:
         rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["in_ci"] == "yes"]
@@ -85,7 +97,13 @@ def main():
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = pool.map(lambda row: run_mutant(row, args.build, args.jobs), rows)
-        for ok, message in results:
+        for row, (ok, message) in zip(rows, results):
+            name = row["id"]
+            if name in listed and not ok and "SURVIVED" in message:
+                print(f"{name}: SURVIVED {row['test']} (known issue: {listed[name]})", flush=True)
+                continue
+            if name in listed and ok:
+                message += " (listed as a known issue; remove it from the list)"
             print(message, flush=True)
             failures += 0 if ok else 1
 
