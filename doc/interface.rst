@@ -52,7 +52,8 @@ Clock and reset
 
 The core has one clock, ``clk_i`` (target 320 MHz), and one active-low reset input,
 ``rst_ni``. The reset is asserted asynchronously and released synchronously inside the core,
-two clock edges after ``rst_ni`` rises. While the internal reset is asserted:
+two clock edges after ``rst_ni`` rises. Outputs are registered, so they take their reset
+values at the first clock edge after ``rst_ni`` falls. While the internal reset is asserted:
 
 - ``launch_ready_o``, ``done_valid_o``, every AXI ``*valid`` output, ``m_axi_bready_o``,
   ``m_axi_rready_o``, ``atom_req_valid_o`` and ``atom_rsp_ready_o`` are low, so no port accepts
@@ -229,10 +230,16 @@ holds the next one, but the core keeps running until the queue is full. Then com
 The first trap in a CTA aborts it. Its warps stop issuing, its in-flight instructions and
 memory requests are allowed to finish, and then its resources are freed and a report of
 status 1 is sent with the warp, lanes, PC and cause of that first trap. If several lanes of
-one instruction trap with the same cause, all of them are in the mask. When two traps of one
+one instruction trap with the same cause, all of them are in the mask. A lane has one cause, in
+this order: misaligned, shared range, access fault. Lanes of one instruction with different
+causes may give two reports, and the first one counts. An illegal encoding is reported as cause
+1 even if it also names a register out of range. When two traps of one
 CTA are seen in the same cycle, the lower warp index wins. Other CTAs are not disturbed.
-Stores and atomics of the aborted CTA that were issued before the trap may or may not reach
-memory; later instructions of its warps never execute. The last trap is also held in the
+Traps found before issue (illegal instruction or register, ECALL, EBREAK, fetch fault) are
+precise: nothing after the trapping instruction issues. Traps found later (misaligned jumps and
+accesses, shared range, access and atomic faults) are reported when the instruction retires, and
+instructions of the same warp issued in the meantime may still execute. Stores and atomics of
+the aborted CTA that issued before its abort reached the scheduler may or may not reach memory. The last trap is also held in the
 APB registers.
 
 .. list-table:: Cause codes
@@ -251,7 +258,8 @@ APB registers.
      - A register number at or above R/2 in any register field the instruction uses
    * - 3
      - Misaligned fetch
-     - A taken branch or jump whose target is not a multiple of 4 (lanes with that target)
+     - A taken branch or jump whose target is not a multiple of 4 (lanes with that target); the
+       link register of such a JAL or JALR is not written in any lane
    * - 4
      - Instruction access fault
      - An AXI error response on the instruction-cache refill of the line being fetched
@@ -494,7 +502,8 @@ Any other selector raises cause 1.
      - custom-2, R-type
      - 011
      - shared atomic at address rs1; bits 31:27 select the operation with the RV32A AMO codes
-       (add, swap, xor, and, or, min, max, minu, maxu); bits 26:25 are ignored
+       (add, swap, xor, and, or, min, max, minu, maxu); bits 26:25 are ignored, and the LR and
+       SC codes are illegal
 
 A shared address is a byte offset within the CTA's shared memory. An access that is not wholly
 below the CTA's shared-memory size raises cause 10; one that is not aligned to its size raises
@@ -574,9 +583,10 @@ AXI4 master
 - Reads are INCR bursts of four 32-byte beats (ARLEN 3, ARSIZE 5) of one aligned 128-byte
   line. Data-cache refills use ARID 0 to 31 (the MSHR index) and instruction-cache refills ARID
   32 to 35. Read data of different IDs may interleave.
-- Writes are INCR bursts of one to four beats within one 128-byte line (ARSIZE 5), always on
-  AWID 0 with byte strobes for the written bytes. The slave must answer writes on one ID in
-  order, as AXI requires. Write data may precede its address.
+- Writes are INCR bursts of one to four beats within one 128-byte line (AWSIZE 5), always on
+  AWID 0 with byte strobes for the written bytes. AWADDR is the 32-byte aligned address of the
+  first written beat, and a store instruction writes each line it touches in one burst. The slave must answer writes on one ID in
+  order, as AXI requires. The core sends write data after its address.
 - A read response of SLVERR or DECERR on a beat marks the lanes whose bytes that beat carried.
   A data-cache line with any errored beat is never installed. A load lane marked so traps with
   cause 7; an instruction refill with an error traps the warp that fetches from it with cause 4
