@@ -138,6 +138,34 @@ module sct_converge_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(exit_valid_o && bar_valid_o))
   else $error("converge: exit and bar.sync reported together");
 
+  // COVER POINTS
+  logic [WARPS-1:0] any_yielded;
+  logic [WARPS-1:0] any_cb_wait;
+  logic [WARPS-1:0] any_bar_wait;
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_cover
+    assign any_yielded[w]  = |yielded_q[w];
+    assign any_cb_wait[w]  = |cb_wait_q[w];
+    assign any_bar_wait[w] = |bar_wait_q[w];
+  end
+
+  c_divergent_branch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      branch_valid_i && branch_ready_o && (branch_kind_i == CTRL_BRANCH) &&
+      (branch_taken_i != '0) && (branch_taken_i != branch_mask_i));
+
+  c_threads_yielded :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |any_yielded);
+
+  c_threads_at_cb_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |any_cb_wait);
+
+  c_threads_at_bar_sync :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |any_bar_wait);
+
+  c_exit_with_waiters :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) exit_valid_o && (|any_cb_wait));
+
 endmodule
 
 bind sct_converge_core sct_converge_chk #(

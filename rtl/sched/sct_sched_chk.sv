@@ -412,6 +412,18 @@ module sct_sched_chk
   )])
   else $error("warp %0d issued while aborted", issue_warp_i);
 
+  // COVER POINTS
+  c_replay_issued :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i && issue_replay_i);
+
+  c_replay_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_i);
+
+  c_refusal_with_lanes_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refuse_valid_i && ($countones(
+      refuse_mask_i
+  ) > 1));
+
 endmodule
 
 bind sct_sched sct_sched_chk #(
