@@ -2,7 +2,8 @@
 """Apply each mutant of the table that is in CI to a copy of the tree and run its test.
 
 A mutant is killed when its test fails or hits the cycle watchdog. A build error is not a
-kill. A survivor fails the run unless its note waives it or gives its equivalence proof.
+kill. A survivor fails the run unless its note waives it or gives its equivalence proof, or
+the known-issues list names it as a survivor that still needs a test.
 """
 import argparse
 import concurrent.futures
