@@ -22,3 +22,19 @@ poppy-unit-%:
 	@mkdir -p $(BUILD)/poppy/$*
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors; fi
 	$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors
+
+# SYNTHESIS
+# Full-size builds at the slow corner; the summary lands in $(BUILD)/synth/<build>/report.txt.
+SYNTH_THREADS ?= $(JOBS)
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@rm -rf $(BUILD)/synth/$* && mkdir -p $(BUILD)/synth/$*
+	@echo "synth $*"
+	@$(GATESYN) tools/synth.tcl $* $(abspath $(BUILD))/synth/$* $(SYNTH_THREADS) \
+	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@$(PYTHON) tools/synth_report.py $(BUILD)/synth/$* $*
+
