@@ -37,6 +37,8 @@ struct Options {
   bool trace = false;
   bool check_counters = true;
   int sched_mode = 0;            // CTRL scheduling mode written before the first launch
+  int latency_sweep = 0;         // k-th read, write and atomic wait k mod this many cycles more
+  bool one_read_per_line = false;  // fail on a second data-cache read of a line with one outstanding
 };
 
 // Failures collected over the run; the first few are printed as they happen.
@@ -76,6 +78,8 @@ class AxiSlave {
   void reset();
   void drive(AxiPins& pins, uint64_t cycle);
   void sample(const AxiPins& pins, uint64_t cycle, bool in_reset);
+  // Arms the pokes that wait for an atomic request to the line of addr.
+  void atomic_request(uint32_t addr, uint64_t cycle);
 
   std::function<void(uint32_t addr, uint32_t value)> on_poke;
   std::function<void(uint32_t addr)> on_write;
@@ -113,12 +117,13 @@ class AxiSlave {
     uint32_t delay;
     uint32_t addr;
     uint32_t value;
+    bool on_atomic;  // armed by an atomic request to the line instead of its AR
     bool armed;
     uint64_t due;
   };
 
   void complete_writes(uint64_t cycle);
-  uint64_t latency(int base);
+  uint64_t latency(int base, uint64_t& serial);
 
   Memory& memory_;
   const Options& options_;
@@ -134,6 +139,8 @@ class AxiSlave {
   std::deque<WriteBeat> write_data_;
   std::deque<Address> writes_;
   std::deque<Response> responses_;
+  uint64_t read_serial_ = 0;
+  uint64_t write_serial_ = 0;
   bool ar_ready_ = false;
   bool aw_ready_ = false;
   bool w_ready_ = false;
@@ -187,6 +194,7 @@ class AtomSlave {
   std::vector<AddrRange> errors_;
   std::map<uint32_t, uint32_t> reservations_;  // thread id to word
   std::deque<Response> responses_;
+  uint64_t serial_ = 0;
   bool req_ready_ = false;
   bool rsp_valid_ = false;
 };

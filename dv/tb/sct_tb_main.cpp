@@ -207,7 +207,10 @@ Testbench::Testbench(const Options& options, const KernelImage& image, int argc,
     model_memory_.write32(addr, value);
     atom_->clear_reservations(addr, 4);
   };
-  atom_->on_atomic = [this](const AtomicEvent& event) { checker_->atomic(cycle_, event); };
+  atom_->on_atomic = [this](const AtomicEvent& event) {
+    checker_->atomic(cycle_, event);
+    axi_->atomic_request(event.addr, cycle_);
+  };
 }
 
 // A new run after power-up or a reset: memories, model and command processor start over.
@@ -866,6 +869,8 @@ bool parse(int argc, char** argv, Options& opt) {
     else if (arg == "--trace") opt.trace = true;
     else if (arg == "--no-counters") opt.check_counters = false;
     else if (arg == "--sched-mode") opt.sched_mode = std::stoi(value());
+    else if (arg == "--lat-sweep") opt.latency_sweep = std::stoi(value());
+    else if (arg == "--one-read-per-line") opt.one_read_per_line = true;
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {
       std::printf("unknown option %s\n", arg.c_str());

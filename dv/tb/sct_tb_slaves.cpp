@@ -54,7 +54,8 @@ AxiSlave::AxiSlave(Memory& memory, const Options& options, const KernelImage& im
     : memory_(memory), options_(options), report_(report), history_(history), rng_(rng) {
   read_errors_ = image.read_errors;
   write_errors_ = image.write_errors;
-  for (const CfgRecord& r : image.pokes) pokes_.push_back(Poke{r.arg[0] & ~127u, r.arg[1], r.arg[2], r.arg[3], true, 0});
+  for (const CfgRecord& r : image.pokes)
+    pokes_.push_back(Poke{r.arg[0] & ~127u, r.arg[1], r.arg[2], r.arg[3], r.arg[4] != 0, true, 0});
 }
 
 void AxiSlave::reset() {
@@ -71,9 +72,19 @@ void AxiSlave::reset() {
   first_read_beat = last_read_beat = 0;
 }
 
-uint64_t AxiSlave::latency(int base) {
+uint64_t AxiSlave::latency(int base, uint64_t& serial) {
   uint64_t extra = options_.jitter > 0 ? rng_() % static_cast<uint64_t>(options_.jitter + 1) : 0;
+  if (options_.latency_sweep > 0) extra += serial++ % static_cast<uint64_t>(options_.latency_sweep);
   return static_cast<uint64_t>(base) + extra;
+}
+
+void AxiSlave::atomic_request(uint32_t addr, uint64_t cycle) {
+  for (Poke& poke : pokes_) {
+    if (poke.on_atomic && poke.armed && poke.line == (addr & ~127u)) {
+      poke.armed = false;
+      poke.due = cycle + poke.delay;
+    }
+  }
 }
 
 void AxiSlave::drive(AxiPins& pins, uint64_t cycle) {
@@ -82,6 +93,7 @@ void AxiSlave::drive(AxiPins& pins, uint64_t cycle) {
   // Memory changed behind the core.
   for (Poke& poke : pokes_) {
     if (!poke.armed && poke.due != 0 && poke.due == cycle) {
+      if (options_.trace) std::printf("%8llu poke  %08x = %08x\n", static_cast<unsigned long long>(cycle), poke.addr, poke.value);
       memory_.write32(poke.addr, poke.value);
       history_.record(poke.addr, 4, memory_);
       if (on_poke) on_poke(poke.addr, poke.value);
@@ -150,6 +162,17 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
                     pins.ar_id, pins.ar_addr, pins.ar_len, pins.ar_size, pins.ar_burst);
       report_.fail(cycle, text);
     }
+    if (options_.one_read_per_line && pins.ar_id < 32) {
+      for (const Read& other : reads_) {
+        if (other.id < 32 && other.addr == (pins.ar_addr & ~127u)) {
+          std::snprintf(text, sizeof(text), "AR id %u reads line %08x, which id %u is still reading", pins.ar_id,
+                        pins.ar_addr & ~127u, other.id);
+          report_.fail(cycle, text);
+        }
+      }
+    }
+    if (options_.trace)
+      std::printf("%8llu ar    id %u addr %08x\n", static_cast<unsigned long long>(cycle), pins.ar_id, pins.ar_addr);
     Read read;
     read.id = pins.ar_id;
     read.addr = pins.ar_addr & ~127u;
@@ -159,11 +182,11 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
       for (const AddrRange& range : read_errors_)
         if (range.overlaps(read.addr + 32u * static_cast<uint32_t>(beat), 32)) read.resp[static_cast<size_t>(beat)] = static_cast<uint8_t>(range.resp);
     }
-    read.ready = cycle + latency(options_.read_latency);
+    read.ready = cycle + latency(options_.read_latency, read_serial_);
     read.beat = 0;
     reads_.push_back(read);
     for (Poke& poke : pokes_) {
-      if (poke.armed && poke.line == read.addr) {
+      if (!poke.on_atomic && poke.armed && poke.line == read.addr) {
         poke.armed = false;
         poke.due = cycle + poke.delay;
       }
@@ -220,6 +243,8 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
       if (first_read_beat == 0) first_read_beat = cycle;
       last_read_beat = cycle;
       read.beat++;
+      if (read.beat == 4 && options_.trace)
+        std::printf("%8llu rlast id %u addr %08x\n", static_cast<unsigned long long>(cycle), read.id, read.addr);
       if (read.beat == 4) {
         reads_.erase(reads_.begin() + current_);
         current_ = -1;
@@ -273,7 +298,7 @@ void AxiSlave::complete_writes(uint64_t cycle) {
       }
       write_data_.pop_front();
     }
-    uint64_t ready = cycle + latency(options_.write_latency);
+    uint64_t ready = cycle + latency(options_.write_latency, write_serial_);
     if (!responses_.empty() && responses_.back().ready > ready) ready = responses_.back().ready;
     responses_.push_back(Response{resp, ready});
   }
@@ -353,6 +378,7 @@ void AtomSlave::sample(const AtomPins& pins, uint64_t cycle, bool in_reset) {
       history_.record(event.addr, 4, memory_);
     }
     uint64_t extra = options_.jitter > 0 ? rng_() % static_cast<uint64_t>(options_.jitter + 1) : 0;
+    if (options_.latency_sweep > 0) extra += serial_++ % static_cast<uint64_t>(options_.latency_sweep);
     uint64_t ready = cycle + static_cast<uint64_t>(options_.atomic_latency) + extra;
     if (!responses_.empty() && responses_.back().ready > ready) ready = responses_.back().ready;
     responses_.push_back(Response{event.response, event.error, ready});
