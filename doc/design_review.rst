@@ -65,28 +65,36 @@ not exist yet says so.
      - high
      - Each refusal records its resource and the wake count it saw. It is woken when that resource
        frees, or at once if it freed since. Waiters are woken one per freed entry, oldest first.
-     - Scheduler unit test (refusal after the free); top-level tests ``mshr_full`` and
-       ``store_behind_mshr``; message-level protocol model.
+     - Scheduler unit test (refusal after the free); top-level tests ``mshr_full``,
+       ``store_behind_mshr``, ``order_wake`` (one MSHR free wakes two order waiters) and
+       ``store_refill`` (a refusal reaching the scheduler in the cycle of its free); message-level
+       protocol model.
    * - DR-08
      - A load partly accepted and partly in the replay queue when its CTA aborts. Dropping the
        entry left its scoreboard entry and memory hold set, so the drain never finished.
      - high
      - An instruction retires exactly once, also when its remaining lanes are dropped or end in
        an error. Launch resets the warp's scheduler state.
-     - Scheduler unit test (abort of a partly accepted load); top-level test ``gather_err``.
+     - Scheduler unit test (abort of a partly accepted load); top-level tests ``gather_err`` and
+       ``abort_store`` (partly accepted stores refused for order and for the write tracker when
+       their CTA aborts).
    * - DR-09
      - Another core writes data and then a flag. This core reads the flag with an atomic, runs
        FENCE and loads the data, but merges into a refill read before the fence.
      - high
      - FENCE waits for the MSHRs and queued misses present at the fence before it invalidates.
-     - Top-level test ``fence_poke``; message-level protocol model; L1D unit test.
+     - Top-level tests ``fence_poke``, ``fence_refill`` and ``fence_refill_sweep`` (the FENCE of
+       one warp waits for another warp's refill of a changed line) and ``fence_race`` (the line
+       changes while the FENCE waits); message-level protocol model; L1D unit test.
    * - DR-10
      - Copy kernel with 32 MSHRs covering exactly 128 cycles. A refused miss came back through
        the replay path, so each MSHR was reused after about 142 cycles.
      - high
      - An eight-entry miss queue holds misses that find every MSHR busy, and a freed MSHR is
        reallocated in the next cycle.
-     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues).
+     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues);
+       top-level tests ``miss_copy``, ``miss_copy_bp`` and ``queued_merge`` (MSHRs and miss queue
+       full, every value checked).
    * - DR-11
      - Copy kernel on the Large build. One shared 16-lane LSU input needed up to 1.35 beats a
        cycle, and two LSU collector units capped each partition below the target.
@@ -119,7 +127,9 @@ not exist yet says so.
      - high
      - An atomic to a line with an MSHR or queued miss is refused, and a miss holds its read
        address while an atomic to its line is in flight.
-     - Top-level test ``amo_refill``; message-level protocol model; L1D unit test.
+     - Top-level tests ``amo_refill`` and ``amo_line_load`` (load misses to a line with atomics
+       and writes in flight, with a response latency sweep); message-level protocol model; L1D
+       unit test.
    * - DR-16
      - All lanes spin on ``amoswap; beqz crit; j loop``. The only backward transfer is a JAL, so a
        count of backward branches never reaches the limit and the lock holder never runs.
@@ -148,8 +158,9 @@ not exist yet says so.
      - high
      - After the response of an LR or AMO with aq set, the L1D performs the FENCE wait and
        invalidation before the warp's next memory access.
-     - Top-level test ``acquire`` (one core; the harness changes the line behind the core);
-       message-level protocol model.
+     - Top-level tests ``acquire`` (one core; the harness changes the line behind the core) and
+       ``acquire_chain`` (the line changes just before the ``amoswap.w.aq`` is answered, with a
+       second atomic right behind it); message-level protocol model.
    * - DR-20
      - Fifteen older warps poll a flag that the youngest warp must set. With greedy-then-oldest
        issue and a saturated ALU, the youngest warp never issues its store.
