@@ -8,10 +8,10 @@
 //   each, in the two lane orders. The part for L is refused for order and waits for the refill.
 // - Warp 4 stores to 64 lines, so with a write latency of 600 the write tracker fills and its
 //   second store is refused.
-// - Warp 0 loads a line that answers SLVERR after about ten loop turns, so the CTA aborts a few
-//   hundred cycles later with those three stores still waiting and the parts already accepted
-//   still unanswered.
-// CTA 1 runs beside it, and CTAs 2 and 3 run afterwards on the freed warp slots.
+// - After about ten loop turns warp 0 loads a line that answers SLVERR (read latency 100), so
+//   the CTA aborts with those three stores still waiting and the parts already accepted still
+//   unanswered.
+// CTAs 1 and 2 run beside it, and CTA 3 runs after it.
   .section .text.kernel
   .globl kernel
 kernel:
