@@ -3,9 +3,10 @@
 // Warp 0 loads line L, and the harness changes a word of L one cycle after the refill's AR, so
 // the refill carries the old value. Warp 1 runs a FENCE about 35 cycles after that AR, well
 // inside the read latency of 120 to 136 cycles, so the FENCE finds the MSHR of L open and must
-// wait for its fill before it invalidates. Warp 1's next load of L must see the new value. With
-// the latency sweep the refill's last beat moves one cycle a round against everything else.
-// Seventeen rounds, one line each, separated by the CTA barrier.
+// wait for its fill before it invalidates. Warp 1's next load of L must see the new value. Each
+// round makes two reads, so a sweep over 17 values gives the refill of L each of the 17
+// latencies once, and its last beat meets the FENCE's wait at 17 different phases. Seventeen
+// rounds, one line each, separated by the CTA barrier.
   .section .text.kernel
   .globl kernel
 kernel:
