@@ -256,30 +256,21 @@ void Model::resolve_control(Warp& w, const Insn& insn, uint32_t pc, uint32_t gro
         uint32_t released = conv.arrival[b] & ~exited;
         conv.participation[b] = 0;
         conv.arrival[b] = 0;
-        bool one_pc = true;
+        // Threads that waited at another cb.wait of this barrier leave with the releasing one.
         uint32_t resume = pc + 4;
         for (int lane = 0; lane < kWarpSize; lane++) {
           if (!((released >> lane) & 1)) continue;
-          if ((group >> lane) & 1) {
-            conv.pc[lane] = pc + 4;
-          } else if (conv.state[lane] != ThreadState::BLOCKED_CB || conv.cb_of[lane] != b) {
+          if (!((group >> lane) & 1) && (conv.state[lane] != ThreadState::BLOCKED_CB || conv.cb_of[lane] != b)) {
             warnings.push_back("cb.wait released a thread that was not waiting on the barrier");
             released &= ~(1u << lane);
             continue;
           }
-          if (conv.pc[lane] != resume) one_pc = false;
-          conv.state[lane] = ThreadState::READY;
+          conv.pc[lane] = resume;
+          conv.state[lane] = ThreadState::GROUP;
         }
-        if (one_pc) {
-          for (int lane = 0; lane < kWarpSize; lane++)
-            if ((released >> lane) & 1) conv.state[lane] = ThreadState::GROUP;
-          conv.group_mask = released;
-          conv.group_pc = resume;
-          decision = Decision::SET;
-        } else {
-          warnings.push_back("cb.wait released threads at different PCs");
-          conv.group_mask = 0;
-        }
+        conv.group_mask = released;
+        conv.group_pc = resume;
+        decision = Decision::SET;
       } else {
         for (int lane = 0; lane < kWarpSize; lane++) {
           if ((group >> lane) & 1) {
