@@ -108,7 +108,7 @@ class Labels:
         return self.barrier - 1
 
 
-def branch_block(rng, labels, depth):
+def branch_block(rng, labels, depth, split=False):
     out = []
     for _ in range(rng.randint(2, 5) if depth == 0 else rng.randint(1, 3)):
         if depth == 0:
@@ -116,6 +116,22 @@ def branch_block(rng, labels, depth):
         choice = rng.random()
         if choice < 0.5 or depth >= 2:
             out += int_op(rng)
+        elif choice < 0.8 and split and rng.random() < 0.5:
+            # each arm waits at its own cb.wait, and every thread continues after the releasing one
+            barrier = labels.new_barrier()
+            other, join = labels.new(), labels.new()
+            out.append(f"  cb.add {barrier}")
+            out.append(f"  andi x7, x10, {rng.choice([1, 3, 5, 6, 9])}")
+            out.append(f"  {rng.choice(['beqz', 'bnez'])} x7, {other}")
+            out += branch_block(rng, labels, depth + 1, split)
+            out.append(f"  cb.wait {barrier}")
+            out += branch_block(rng, labels, depth + 1, split)
+            out.append(f"  j {join}")
+            out.append(f"{other}:")
+            out += branch_block(rng, labels, depth + 1, split)
+            out.append(f"  cb.wait {barrier}")
+            out += branch_block(rng, labels, depth + 1, split)
+            out.append(f"{join}:")
         elif choice < 0.8:
             # if/else on a data-dependent condition, closed by a convergence barrier
             barrier = labels.new_barrier()
@@ -124,10 +140,10 @@ def branch_block(rng, labels, depth):
             out.append(f"  cb.add {barrier}")
             out.append(f"  andi x7, x10, {rng.choice([1, 3, 5, 6, 9])}")
             out.append(f"  {op} x7, {rng.choice(['x0', 'x10', 'x7'])}, {other}")
-            out += branch_block(rng, labels, depth + 1)
+            out += branch_block(rng, labels, depth + 1, split)
             out.append(f"  j {join}")
             out.append(f"{other}:")
-            out += branch_block(rng, labels, depth + 1)
+            out += branch_block(rng, labels, depth + 1, split)
             out.append(f"{join}:")
             out.append(f"  cb.wait {barrier}")
         else:
@@ -157,6 +173,8 @@ def generate(mode, seed, count):
     out = [HEADER]
     if mode == "fma_random":
         return fma_random(rng)
+    if mode == "fma_random_large":
+        return "#define FMA_THREADS 1024\n" + fma_random(rng)
     init_registers(rng, out)
     labels = Labels()
     if mode == "int":
@@ -169,9 +187,9 @@ def generate(mode, seed, count):
     elif mode == "mem":
         for _ in range(count):
             out += mem_op(rng) if rng.random() < 0.6 else int_op(rng)
-    elif mode == "branch":
+    elif mode in ("branch", "branch_split"):
         for _ in range(count // 8):
-            out += branch_block(rng, labels, 0)
+            out += branch_block(rng, labels, 0, mode == "branch_split")
     else:
         raise SystemExit(f"unknown mode {mode}")
     store_registers(out)
@@ -185,7 +203,8 @@ def generate(mode, seed, count):
     out.append("")
     out.append(f"  sct_launch kernel, {seed}, {threads}, 32")
     out.append(f"  sct_expect_done {seed}, 0")
-    if mode != "fp":
+    # The ISA simulator runs threads alone, so it cannot follow a release from another cb.wait.
+    if mode not in ("fp", "branch_split"):
         out.append("  sct_spike")
     return "\n".join(out) + "\n"
 
@@ -211,7 +230,7 @@ def fma_random(rng):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--mode", required=True, choices=["int", "fp", "mem", "branch", "fma_random"])
+    parser.add_argument("--mode", required=True, choices=["int", "fp", "mem", "branch", "branch_split", "fma_random", "fma_random_large"])
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=160)
     parser.add_argument("-o", "--output", required=True)
