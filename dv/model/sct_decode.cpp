@@ -359,6 +359,26 @@ bool is_control(Op op) {
   }
 }
 
+// The integer pipe of the requirements: integer and M arithmetic, branch compare, warp operations
+// and ID reads. Control instructions pass through it to reach convergence.
+bool runs_on_alu(Op op) {
+  if (is_control(op)) return true;
+  switch (op) {
+    case Op::LUI: case Op::AUIPC:
+    case Op::ADDI: case Op::SLTI: case Op::SLTIU: case Op::XORI: case Op::ORI: case Op::ANDI:
+    case Op::SLLI: case Op::SRLI: case Op::SRAI:
+    case Op::ADD: case Op::SUB: case Op::SLL: case Op::SLT: case Op::SLTU: case Op::XOR:
+    case Op::SRL: case Op::SRA: case Op::OR: case Op::AND:
+    case Op::MUL: case Op::MULH: case Op::MULHSU: case Op::MULHU:
+    case Op::DIV: case Op::DIVU: case Op::REM: case Op::REMU:
+    case Op::SCT_ID: case Op::VOTE_ALL: case Op::VOTE_ANY: case Op::VOTE_UNI: case Op::BALLOT:
+    case Op::SHFL_IDX: case Op::SHFL_UP: case Op::SHFL_DOWN: case Op::SHFL_XOR:
+      return true;
+    default:
+      return false;
+  }
+}
+
 std::string disassemble(const Insn& insn) {
   static const char* names[] = {
       "illegal", "lui", "auipc", "jal", "jalr", "beq", "bne", "blt", "bge", "bltu", "bgeu",

@@ -64,6 +64,9 @@ Insn decode(uint32_t raw);
 // True for instructions after which the warp's group is decided again.
 bool is_control(Op op);
 
+// True for instructions that the integer pipe executes in two beats (ALU_BUSY counts them).
+bool runs_on_alu(Op op);
+
 std::string disassemble(const Insn& insn);
 
 }  // namespace sct

@@ -146,6 +146,7 @@ bool load_kernel(const std::string& path, KernelImage& image, std::string& error
       case CFG_POKE_ON_AR: image.pokes.push_back(r); break;
       case CFG_PERF_FMA:
       case CFG_PERF_COPY:
+      case CFG_PERF_ALU:
         image.perf.push_back(r);
         break;
       case CFG_SPIKE: image.spike_eligible = true; break;

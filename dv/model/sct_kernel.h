@@ -26,6 +26,7 @@ enum CfgType : uint32_t {
   CFG_EXPECT_DONE = 13,
   CFG_SPIKE = 14,
   CFG_FILL = 15,
+  CFG_PERF_ALU = 16,
 };
 
 struct CfgRecord {

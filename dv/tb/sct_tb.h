@@ -214,6 +214,7 @@ class Checker {
 
   uint64_t issued[2] = {0, 0};
   uint64_t pipe_issues[2][5] = {};
+  uint64_t model_alu[2] = {0, 0};  // issues that the model places on the integer pipe
   uint64_t events = 0;
   uint64_t instructions = 0;
   uint64_t settled_racy = 0;

@@ -186,6 +186,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   size_t warnings_before = model_.warnings.size();
   ExecRecord rec = model_.step(warp);
   instructions++;
+  if (runs_on_alu(rec.insn.op)) model_alu[part]++;
   for (size_t i = warnings_before; i < model_.warnings.size(); i++)
     report_.fail(cycle, model_.warnings[i] + ": " + where + " " + disassemble(rec.insn));
 

@@ -103,7 +103,9 @@ class Testbench {
   void queue_final_register_checks();
   void on_done(uint32_t cta, uint32_t status, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause);
   bool resources_fit(const Launch& l);
+  void first_launch_taken();
   void perf_issue(int slot, uint32_t pc);
+  void perf_alu(const CfgRecord& r, int slot, uint32_t pc);
   void final_checks();
   void dump_state();
 
@@ -160,6 +162,16 @@ class Testbench {
   bool perf_window_open_ = false;
   bool perf_window_done_ = false;
   uint64_t perf_window_cycle_ = 0;
+  uint64_t alu_window_start_[2] = {0, 0};  // model ALU issues when the window opened
+
+  // first transfers after each reset release
+  uint64_t release_cycle_ = 0;
+  bool launch_offered_ = false;
+  bool launch_taken_ = false;
+  bool apb_offered_ = false;
+  bool apb_answered_ = false;
+  uint64_t launch_offer_cycle_ = 0;
+  uint64_t apb_offer_cycle_ = 0;
 };
 
 Testbench* g_testbench = nullptr;
@@ -243,6 +255,8 @@ void Testbench::start_run() {
   perf_started_slot_.assign(static_cast<size_t>(kPartitions * kWarpsPerPartition), false);
   perf_started_ = 0;
   perf_window_open_ = perf_window_done_ = false;
+  release_cycle_ = cycle_;
+  launch_offered_ = launch_taken_ = apb_offered_ = apb_answered_ = false;
   queue_initial_register_checks();
 }
 
@@ -318,6 +332,17 @@ void Testbench::queue_final_register_checks() {
     exact(kRegAluBusy0 + 4u * static_cast<uint32_t>(p), p ? "ALU_BUSY1" : "ALU_BUSY0",
           [this, p, present]() { return present ? 2 * checker_->pipe_issues[p][kPipeAlu] : 0; });
   }
+  bool alu_from_model = false;
+  for (const CfgRecord& r : image_.perf) alu_from_model = alu_from_model || r.type == CFG_PERF_ALU;
+  for (int p = 0; alu_from_model && p < kPartitions; p++) {
+    apb(false, kRegAluBusy0 + 4u * static_cast<uint32_t>(p), 0, [this, p](uint32_t value, bool) {
+      uint64_t want = 2 * checker_->model_alu[p];
+      std::printf("ALU_BUSY%d reads %u, model expects %llu\n", p, value, static_cast<unsigned long long>(want));
+      if (value != static_cast<uint32_t>(want))
+        report_.fail(cycle_, "ALU_BUSY" + std::to_string(p) + " reads " + std::to_string(value) +
+                                 ", the model counts " + std::to_string(want) + " ALU beats");
+    });
+  }
   exact(kRegAxiRdBeats, "AXI_RD_BEATS", [this]() { return axi_->read_beats; });
   exact(kRegAxiWrBeats, "AXI_WR_BEATS", [this]() { return axi_->write_beats; });
   exact(kRegAtomics, "ATOMICS", [this]() { return atom_->requests; });
@@ -387,7 +412,8 @@ void Testbench::sample() {
   atom_pins_.rsp_ready = top_->atom_rsp_ready_o;
 
   bool in_reset = !rst_n_ || edges_since_release_ < 2;
-  // Outputs held by flops fall at the first edge after the reset is asserted.
+  // Outputs held by flops fall at the first edge after the reset is asserted. The internal reset
+  // ends at the second edge with rst_ni high, so a port may accept in the cycle after it.
   if (in_reset && (rst_n_ || cycle_ > reset_asserted_cycle_)) check_reset_outputs();
   uint64_t before = axi_->events + atom_->events;
   axi_->sample(axi_pins_, cycle_, in_reset);
@@ -421,7 +447,8 @@ void Testbench::step() {
     reset_asserted_cycle_ = cycle_;
     context_->assertOn(false);
     reset_until_ = cycle_ + static_cast<uint64_t>(opt_.reset_cycles);
-    std::printf("reset asserted at cycle %llu in mid-traffic\n", static_cast<unsigned long long>(cycle_));
+    std::printf("reset asserted at cycle %llu in mid-traffic with %d AXI and %d atomic transactions outstanding\n",
+                static_cast<unsigned long long>(cycle_), axi_->outstanding(), atom_->outstanding());
   }
   if (!rst_n_ && cycle_ >= reset_until_) {
     rst_n_ = true;
@@ -484,6 +511,17 @@ void Testbench::process_events() {
 }
 
 // COMMAND PROCESSOR
+// The first phase of a kernel without APB writes offers its launch in the first cycle with rst_ni
+// high and holds it, and the register checks start an APB access in that cycle too. Both must
+// wait while the internal reset is asserted, which check_reset_outputs covers.
+void Testbench::first_launch_taken() {
+  launch_taken_ = true;
+  std::printf("reset released at cycle %llu: first launch offered at +%llu, taken at +%llu\n",
+              static_cast<unsigned long long>(release_cycle_),
+              static_cast<unsigned long long>(launch_offer_cycle_ - release_cycle_),
+              static_cast<unsigned long long>(cycle_ - release_cycle_));
+}
+
 bool Testbench::resources_fit(const Launch& l) {
   BuildConfig build = build_config();
   int warps = 0;
@@ -557,6 +595,10 @@ void Testbench::command_processor_drive() {
   if (phase_actions_pending_ > 0) return;
   if (launch_index_ < phase.launches.size()) {
     const Launch& l = phase.launches[launch_index_];
+    if (!launch_offered_) {
+      launch_offered_ = true;
+      launch_offer_cycle_ = cycle_;
+    }
     top_->launch_valid_i = 1;
     top_->launch_pc_i = l.pc;
     top_->launch_cta_i = l.cta;
@@ -570,6 +612,7 @@ void Testbench::command_processor_drive() {
 void Testbench::command_processor_sample() {
   if (top_->launch_valid_i && top_->launch_ready_o) {
     last_activity_ = cycle_;
+    if (!launch_taken_) first_launch_taken();
     const Launch& l = image_.phases[phase_].launches[launch_index_];
     bool rejected = Model::launch_check(l, build_config()) != CAUSE_NONE;
     if (!rejected && !resources_fit(l))
@@ -661,6 +704,10 @@ void Testbench::apb_drive() {
   if (apb_state_ == 0 && !apb_queue_.empty()) {
     apb_state_ = 1;
     apb_wait_ = 0;
+    if (!apb_offered_) {
+      apb_offered_ = true;
+      apb_offer_cycle_ = cycle_;
+    }
   }
   top_->apb_psel_i = apb_state_ != 0;
   top_->apb_penable_i = apb_state_ == 2;
@@ -685,6 +732,13 @@ void Testbench::apb_sample(bool in_reset) {
     return;
   }
   if (in_reset) report_.fail(cycle_, "APB access completed while the core is in reset");
+  if (!apb_answered_) {
+    apb_answered_ = true;
+    std::printf("reset released at cycle %llu: first APB access offered at +%llu, answered at +%llu\n",
+                static_cast<unsigned long long>(release_cycle_),
+                static_cast<unsigned long long>(apb_offer_cycle_ - release_cycle_),
+                static_cast<unsigned long long>(cycle_ - release_cycle_));
+  }
   last_activity_ = cycle_;
   ApbOp op = apb_queue_.front();
   apb_queue_.pop_front();
@@ -692,9 +746,13 @@ void Testbench::apb_sample(bool in_reset) {
   if (op.done) op.done(top_->apb_prdata_o, top_->apb_pslverr_o != 0);
 }
 
-// PERFORMANCE WINDOW OF THE FMA KERNELS
+// PERFORMANCE WINDOWS
 void Testbench::perf_issue(int slot, uint32_t pc) {
   for (const CfgRecord& r : image_.perf) {
+    if (r.type == CFG_PERF_ALU) {
+      perf_alu(r, slot, pc);
+      continue;
+    }
     if (r.type != CFG_PERF_FMA) continue;
     if (pc == r.arg[0] && !perf_started_slot_[static_cast<size_t>(slot)]) {
       perf_started_slot_[static_cast<size_t>(slot)] = true;
@@ -727,6 +785,36 @@ void Testbench::perf_issue(int slot, uint32_t pc) {
         }
       });
     }
+  }
+}
+
+// The window opens when every resident warp has issued the start PC and closes at the first
+// issue of the end PC. ALU beats in it are the model's count of integer-pipe issues, two each.
+void Testbench::perf_alu(const CfgRecord& r, int slot, uint32_t pc) {
+  if (pc == r.arg[0] && !perf_started_slot_[static_cast<size_t>(slot)]) {
+    perf_started_slot_[static_cast<size_t>(slot)] = true;
+    perf_started_++;
+    int resident = 0;
+    for (const Cta& cta : model_->ctas)
+      if (!cta.rejected) resident += static_cast<int>(cta.warps.size());
+    if (perf_started_ == resident && !perf_window_open_) {
+      perf_window_open_ = true;
+      perf_window_cycle_ = cycle_;
+      for (int p = 0; p < kPartitions; p++) alu_window_start_[p] = checker_->model_alu[p];
+    }
+  }
+  if (pc != r.arg[1] || !perf_window_open_ || perf_window_done_) return;
+  perf_window_done_ = true;
+  uint64_t cycles = cycle_ - perf_window_cycle_;
+  for (int p = 0; p < kPartitions; p++) {
+    uint64_t beats = 2 * (checker_->model_alu[p] - alu_window_start_[p]);
+    double ratio = cycles == 0 ? 0.0 : static_cast<double>(beats) / static_cast<double>(cycles);
+    std::printf("perf: ALU of partition %d accepts %llu beats in %llu cycles = %.1f%% (bound %.1f%%)\n", p,
+                static_cast<unsigned long long>(beats), static_cast<unsigned long long>(cycles), 100.0 * ratio,
+                r.arg[2] / 10.0);
+    if (ratio * 1000.0 < r.arg[2])
+      report_.fail(cycle_, "ALU of partition " + std::to_string(p) + " busy " + std::to_string(100.0 * ratio) +
+                               "% of the window, below the bound");
   }
 }
 
@@ -769,8 +857,8 @@ void Testbench::final_checks() {
       std::printf("perf: AXI read data %.2f bytes per cycle over %llu cycles = %.1f%% of 32 (target %.1f%%)\n", rate,
                   static_cast<unsigned long long>(span), 100.0 * rate / 32.0, r.arg[0] / 10.0);
       if (rate / 32.0 * 1000.0 < r.arg[0]) report_.fail(cycle_, "copy bandwidth below the target");
-    } else if (r.type == CFG_PERF_FMA && !perf_window_done_) {
-      report_.fail(cycle_, "the FMA measurement window never opened and closed");
+    } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_ALU) && !perf_window_done_) {
+      report_.fail(cycle_, "the measurement window never opened and closed");
     }
   }
   std::printf("summary: %llu cycles, %llu launches, %llu reports, %llu warp instructions checked, %llu racy loads, "
