@@ -1,0 +1,2 @@
+#define DIV_THREADS 1024
+#include "div_alu.S"
