@@ -10,7 +10,8 @@
 // each divide, and warp 0 always has another divide ready. So from the moment every warp has
 // reached perf_start until the first integer warp reaches perf_end, the model's count of ALU
 // beats in each partition must be at least 80% of the cycles. The divide loop is longer than
-// the integer loop, so the divides span the whole window.
+// the integer loop, so the divides span the whole window. With DIV_NONE defined, warp 0 runs
+// the integer loop too, which shows that the bound can be met.
 .macro sct_perf_alu start, end, permille
   sct_cfg 16, \start, \end, \permille
 .endm
@@ -28,7 +29,11 @@ kernel:
   li a4, -77777
   xor a5, a1, a4
 perf_start:
+#ifdef DIV_NONE
+  j int_work
+#else
   bnez a0, int_work
+#endif
 
   // DIVIDE LOOP
   // Thread 0 divides by zero in the remu.

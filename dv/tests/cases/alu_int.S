@@ -1,0 +1,2 @@
+#define DIV_NONE
+#include "div_alu.S"
