@@ -412,15 +412,17 @@ void Testbench::sample() {
   atom_pins_.rsp_ready = top_->atom_rsp_ready_o;
 
   bool in_reset = !rst_n_ || edges_since_release_ < 2;
-  // Outputs held by flops fall at the first edge after the reset is asserted. The internal reset
-  // ends at the second edge with rst_ni high, so a port may accept in the cycle after it.
-  if (in_reset && (rst_n_ || cycle_ > reset_asserted_cycle_)) check_reset_outputs();
+  // Outputs held by flops fall at the first edge after the reset is asserted, so an APB access
+  // may still complete in the cycle rst_ni falls. The internal reset ends at the second edge
+  // with rst_ni high, so a port may accept in the cycle after it.
+  bool outputs_reset = in_reset && (rst_n_ || cycle_ > reset_asserted_cycle_);
+  if (outputs_reset) check_reset_outputs();
   uint64_t before = axi_->events + atom_->events;
   axi_->sample(axi_pins_, cycle_, in_reset);
   atom_->sample(atom_pins_, cycle_, in_reset);
   if (axi_->events + atom_->events != before) last_activity_ = cycle_;
   if (!in_reset) command_processor_sample();
-  apb_sample(in_reset);
+  apb_sample(outputs_reset);
 }
 
 void Testbench::check_reset_outputs() {
