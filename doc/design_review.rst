@@ -113,7 +113,7 @@ not exist yet says so.
      - medium
      - Each pipe has a staging register for one whole instruction, so a unit frees as soon as
        its operands are complete.
-     - FMA throughput test ``fma_random``.
+     - FMA throughput tests ``fma_random`` and ``fma_random_large``.
    * - DR-14
      - The L1D tags are 5,120 bits, over the macro threshold, and one macro port could not take
        the lookups, invalidates and fills of the copy kernel.
@@ -143,8 +143,7 @@ not exist yet says so.
      - high
      - ``cb.add`` ORs the group into participation and keeps arrivals. Both masks clear when the
        barrier is released.
-     - Convergence unit test (add after waits). The top-level test of this case is not written
-       yet.
+     - Convergence unit test (add after waits); top-level test ``dr17``.
    * - DR-18
      - A second kernel is loaded at the address of a completed one. Fetch hits the old lines in
        the instruction cache and runs the old code.

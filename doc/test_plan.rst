@@ -50,7 +50,8 @@ Corner cases of the requirements
        other warps run on
      - ``axi_err_load``, ``gather_err``
    * - Reset in mid-traffic and an access on each port in the first cycle after reset
-     - ``reset_mid_traffic``, ``reset_atomics``; every unit testbench resets under traffic
+     - ``reset_mid_traffic``, ``reset_atomics``, ``reset_traffic_large``, ``reset_early``,
+       ``reset_alloc``; every unit testbench resets under traffic
 
 Cover points
 ------------
