@@ -51,9 +51,12 @@ Clock and reset
 ---------------
 
 The core has one clock, ``clk_i`` (target 320 MHz), and one active-low reset input,
-``rst_ni``. The reset is asserted asynchronously and released synchronously inside the core,
-two clock edges after ``rst_ni`` rises. Outputs are registered, so they take their reset
-values at the first clock edge after ``rst_ni`` falls. While the internal reset is asserted:
+``rst_ni``. The internal reset follows ``rst_ni`` low at once and is released synchronously,
+two clock edges after ``rst_ni`` rises. Every flop of the core resets synchronously from it, so
+the outputs take their reset values at the first clock edge after ``rst_ni`` falls and keep
+their old values until then. ``launch_ready_o`` and the APB outputs also depend on the inputs of
+their own port in the same cycle, so a descriptor or an APB access can be taken in the cycle it
+is first offered. While the internal reset is asserted:
 
 - ``launch_ready_o``, ``done_valid_o``, every AXI ``*valid`` output, ``m_axi_bready_o``,
   ``m_axi_rready_o``, ``atom_req_valid_o`` and ``atom_rsp_ready_o`` are low, so no port accepts
