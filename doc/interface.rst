@@ -691,7 +691,8 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
    * - 0x114, 0x118
      - ALU_BUSY0, ALU_BUSY1
      - RO
-     - cycles in which the partition's ALU accepts a beat
+     - cycles in which the partition's ALU accepts a beat; integer, multiply, divide, control,
+       CSR, ID, vote, ballot and shuffle instructions run on the ALU, two beats each
    * - 0x11C, 0x120
      - SFU_BUSY0, SFU_BUSY1
      - RO

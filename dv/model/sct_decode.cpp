@@ -373,6 +373,7 @@ bool runs_on_alu(Op op) {
     case Op::DIV: case Op::DIVU: case Op::REM: case Op::REMU:
     case Op::SCT_ID: case Op::VOTE_ALL: case Op::VOTE_ANY: case Op::VOTE_UNI: case Op::BALLOT:
     case Op::SHFL_IDX: case Op::SHFL_UP: case Op::SHFL_DOWN: case Op::SHFL_XOR:
+    case Op::CSRRW: case Op::CSRRS: case Op::CSRRC: case Op::CSRRWI: case Op::CSRRSI: case Op::CSRRCI:
       return true;
     default:
       return false;
