@@ -20,6 +20,7 @@ module fv_converge_props
     input logic       [      15:0] backward_q     [WARPS],
     input logic       [ WARPS-1:0] select_busy_q,
     input logic       [ WARPS-1:0] select_req_q,
+    input logic       [ WARPS-1:0] select_stale_q,
     input logic                    x_valid_q,
     input ctrl_kind_e              x_kind_q,
     input logic                    x_backward,
@@ -109,7 +110,7 @@ module fv_converge_props
         for (int unsigned k = 0; k < 4; k++) begin
           if (stage_valid[k] && stage_warp[k] == WIDX_W'(w)) begin
             assert (select_busy_q[w]);
-            assert (k == 0 || !stage_from_yield[k] || ready_q[w] == '0);
+            assert (k == 0 || !stage_from_yield[k] || select_stale_q[w] || ready_q[w] == '0);
           end
         end
       end
@@ -162,6 +163,7 @@ bind sct_converge_core fv_converge_props #(
     .backward_q(backward_q),
     .select_busy_q(select_busy_q),
     .select_req_q(select_req_q),
+    .select_stale_q(select_stale_q),
     .x_valid_q(x_valid_q),
     .x_kind_q(x_kind_q),
     .x_backward(x_backward),

@@ -1,6 +1,7 @@
-// Reduced configuration for the collector proof: one partition of two warps.
+// Reduced configuration for the collector proof: one partition of two warps of four threads.
 package sct_cfg_pkg;
 
+  localparam int unsigned WARP_LANES = 4;
   localparam int unsigned NUM_PARTITIONS = 1;
   localparam int unsigned WARPS_PER_PARTITION = 2;
   localparam int unsigned NUM_WARPS = NUM_PARTITIONS * WARPS_PER_PARTITION;

@@ -37,7 +37,24 @@ module sct_converge_chk
     input logic              exit_valid_o,
     input logic              finish_valid_o,
     input logic [WIDX_W-1:0] finish_warp_o,
-    input logic              bar_valid_o
+    input logic              bar_valid_o,
+
+    input logic       [      15:0] backward_q     [WARPS],
+    input logic       [ WARPS-1:0] redirect_pend_q,
+    input logic       [ WARPS-1:0] select_req_q,
+    input logic       [ WARPS-1:0] select_busy_q,
+    input logic       [ WARPS-1:0] select_stale_q,
+    input logic                    x_valid_q,
+    input logic       [WIDX_W-1:0] x_warp_q,
+    input ctrl_kind_e              x_kind_q,
+    input logic                    x_backward,
+    input logic                    x_effect,
+    input logic       [      15:0] yield_limit_i,
+
+    // Search stages, oldest last
+    input logic [       3:0] stage_valid,
+    input logic [WIDX_W-1:0] stage_warp      [4],
+    input logic [       3:0] stage_from_yield
 );
 
   // A warp with a thread to run gets a group within this many cycles, even behind every other
@@ -46,25 +63,37 @@ module sct_converge_chk
   localparam int unsigned IDLE_W = $clog2(SELECT_LIMIT + 1);
 
   // Warps that got a redirect and have not sent their transfer yet.
-  logic [WARPS-1:0] running_q;
-  logic [WARPS-1:0] finished_q;
-  logic             accept;
+  logic [  WARPS-1:0] running_q;
+  logic [THREADS-1:0] run_mask_q  [WARPS];
+  logic [  WARPS-1:0] launched_q;
+  logic [  WARPS-1:0] finished_q;
+  logic               hold_q;
+  logic [ WIDX_W-1:0] hold_warp_q;
+  logic               accept;
 
   assign accept = branch_valid_i && branch_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       running_q  <= '0;
+      launched_q <= '0;
       finished_q <= '0;
+      hold_q     <= 1'b0;
     end else begin
-      if (redirect_valid_o) running_q[redirect_warp_o] <= 1'b1;
+      if (redirect_valid_o) begin
+        running_q[redirect_warp_o]  <= 1'b1;
+        run_mask_q[redirect_warp_o] <= redirect_mask_o;
+      end
       if (accept) running_q[branch_warp_i] <= 1'b0;
       if (finish_valid_o) finished_q[finish_warp_o] <= 1'b1;
       if (init_valid_i) begin
         running_q[init_warp_i]  <= 1'b0;
+        launched_q[init_warp_i] <= 1'b1;
         finished_q[init_warp_i] <= 1'b0;
       end
+      hold_q <= branch_valid_i && !branch_ready_o;
     end
+    hold_warp_q <= branch_warp_i;
   end
 
   // MASK CONSERVATION
@@ -120,7 +149,37 @@ module sct_converge_chk
                                                CTRL_YIELD, CTRL_EXIT, CTRL_BAR_SYNC})
   else $error("converge: unknown transfer kind");
 
+  // RUNNING WARPS
+  // A running warp's group is the mask of its redirect, and its transfer is not yet held.
+  for (genvar w = 0; w < WARPS; w++) begin : g_running
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running_q[w] |-> group_q[w] == run_mask_q[w] && group_q[w] != '0)
+    else $error("converge: group of running warp %0d is not its redirect mask", w);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        running_q[w] |-> !redirect_pend_q[w] && !select_busy_q[w])
+    else $error("converge: running warp %0d has a redirect or a search pending", w);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        x_valid_q && x_warp_q == WIDX_W'(w) |-> !running_q[w] && !redirect_pend_q[w])
+    else $error("converge: held transfer of warp %0d overlaps a redirect", w);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) launch_q[w] != '0 |-> launched_q[w])
+    else $error("converge: warp %0d has a launch mask without a launch", w);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> group_q[x_warp_q] != '0)
+  else $error("converge: held transfer of warp %0d has no group", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> running_q[hold_warp_q])
+  else $error("converge: waiting transfer of warp %0d without a redirect", hold_warp_q);
+
   // REDIRECTS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redirect_valid_o |-> redirect_mask_o == group_q[redirect_warp_o] &&
+      !redirect_pend_q[redirect_warp_o] && !(x_valid_q && x_warp_q == redirect_warp_o))
+  else $error("converge: redirect of warp %0d does not match its group", redirect_warp_o);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redirect_valid_o |-> !running_q[redirect_warp_o])
   else $error("converge: second redirect for running warp %0d", redirect_warp_o);
@@ -137,6 +196,78 @@ module sct_converge_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(exit_valid_o && bar_valid_o))
   else $error("converge: exit and bar.sync reported together");
+
+  // PROGRESS UNDER YIELD
+  // While a thread of a warp stays ready, the potential LIMIT x (yielded threads) +
+  // min(count, LIMIT - 1) of the warp never falls, and every backward branch, backward jump
+  // or yield of the warp raises it. It is bounded by LIMIT x THREADS, so the waiting thread is
+  // selected within that many such transfers.
+  logic held_limit_q;
+  logic [15:0] limit_q;
+
+  always_ff @(posedge clk_i) begin
+    held_limit_q <= rst_ni;
+    limit_q      <= yield_limit_i;
+  end
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_progress
+    logic [31:0] limit;
+    logic [31:0] phi;
+    logic [31:0] phi_q;
+    logic [THREADS-1:0] ready_prev_q;
+    logic resolved_q;
+
+    assign limit = (yield_limit_i == '0) ? 32'd1 : 32'(yield_limit_i);
+
+    always_comb begin
+      logic [31:0] yielded;
+      yielded = '0;
+      for (int unsigned lane = 0; lane < THREADS; lane++)
+      yielded = yielded + 32'(yielded_q[w][lane]);
+      phi = limit * yielded + ((32'(backward_q[w]) < limit - 32'd1) ? 32'(backward_q[w]) : limit - 32'd1);
+    end
+
+    always_ff @(posedge clk_i) begin
+      phi_q <= phi;
+      ready_prev_q <= rst_ni ? ready_q[w] : '0;
+      resolved_q   <= x_effect && x_warp_q == WIDX_W'(w) && (x_kind_q == CTRL_YIELD ||
+          ((x_kind_q == CTRL_BRANCH || x_kind_q == CTRL_JUMP) && x_backward));
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_limit_q && yield_limit_i == limit_q && (ready_q[w] & ready_prev_q) != '0 |->
+        phi >= phi_q && (!resolved_q || phi > phi_q))
+    else $error("converge: yield potential of warp %0d did not rise", w);
+  end
+
+  // SEARCH BOOKKEEPING
+  // Each warp has at most one search in flight, and only while it has no group.
+  for (genvar w = 0; w < WARPS; w++) begin : g_search
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (select_busy_q[w] || select_req_q[w]) |-> group_q[w] == '0 &&
+        !(select_busy_q[w] && select_req_q[w]))
+    else $error("converge: warp %0d searches while it has a group", w);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_pend_q[w] |-> group_q[w] != '0)
+    else $error("converge: redirect pending for warp %0d without a group", w);
+
+    for (genvar k = 0; k < 4; k++) begin : g_stage
+      // A search started from the yielded set runs only while the ready set is empty, unless a
+      // CTA barrier release has already voided it.
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          stage_valid[k] && stage_warp[k] == WIDX_W'(w) |-> select_busy_q[w] &&
+          (k == 0 || !stage_from_yield[k] || select_stale_q[w] || ready_q[w] == '0))
+      else $error("converge: search stage %0d of warp %0d is out of step", k, w);
+    end
+  end
+
+  for (genvar j = 0; j < 4; j++) begin : g_stage_pair
+    for (genvar k = j + 1; k < 4; k++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(stage_valid[j] && stage_valid[k] && stage_warp[j] == stage_warp[k]))
+      else $error("converge: two searches in flight for warp %0d", stage_warp[j]);
+    end
+  end
 
   // COVER POINTS
   logic [WARPS-1:0] any_yielded;
@@ -172,31 +303,47 @@ bind sct_converge_core sct_converge_chk #(
     .THREADS(THREADS),
     .WARPS  (WARPS)
 ) u_chk (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .launch_q        (launch_q),
-    .group_q         (group_q),
-    .ready_q         (ready_q),
-    .cb_wait_q       (cb_wait_q),
-    .bar_wait_q      (bar_wait_q),
-    .yielded_q       (yielded_q),
-    .exited_q        (exited_q),
-    .init_valid_i    (init_valid_i),
-    .init_warp_i     (init_warp_i),
-    .branch_valid_i  (branch_valid_i),
-    .branch_ready_o  (branch_ready_o),
-    .branch_warp_i   (branch_warp_i),
-    .branch_kind_i   (branch_kind_i),
-    .branch_pc_i     (branch_pc_i),
-    .branch_mask_i   (branch_mask_i),
-    .branch_taken_i  (branch_taken_i),
-    .branch_target_i (branch_target_i),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .launch_q(launch_q),
+    .group_q(group_q),
+    .ready_q(ready_q),
+    .cb_wait_q(cb_wait_q),
+    .bar_wait_q(bar_wait_q),
+    .yielded_q(yielded_q),
+    .exited_q(exited_q),
+    .init_valid_i(init_valid_i),
+    .init_warp_i(init_warp_i),
+    .branch_valid_i(branch_valid_i),
+    .branch_ready_o(branch_ready_o),
+    .branch_warp_i(branch_warp_i),
+    .branch_kind_i(branch_kind_i),
+    .branch_pc_i(branch_pc_i),
+    .branch_mask_i(branch_mask_i),
+    .branch_taken_i(branch_taken_i),
+    .branch_target_i(branch_target_i),
     .branch_barrier_i(branch_barrier_i),
     .redirect_valid_o(redirect_valid_o),
-    .redirect_warp_o (redirect_warp_o),
-    .redirect_mask_o (redirect_mask_o),
-    .exit_valid_o    (exit_valid_o),
-    .finish_valid_o  (finish_valid_o),
-    .finish_warp_o   (finish_warp_o),
-    .bar_valid_o     (bar_valid_o)
+    .redirect_warp_o(redirect_warp_o),
+    .redirect_mask_o(redirect_mask_o),
+    .exit_valid_o(exit_valid_o),
+    .finish_valid_o(finish_valid_o),
+    .finish_warp_o(finish_warp_o),
+    .bar_valid_o(bar_valid_o),
+    .backward_q(backward_q),
+    .redirect_pend_q(redirect_pend_q),
+    .select_req_q(select_req_q),
+    .select_busy_q(select_busy_q),
+    .select_stale_q(select_stale_q),
+    .x_valid_q(x_valid_q),
+    .x_warp_q(x_warp_q),
+    .x_kind_q(x_kind_q),
+    .x_backward(x_backward),
+    .x_effect(x_effect),
+    .yield_limit_i(yield_limit_i),
+    .stage_valid({u_select.s3_valid_q, u_select.s2_valid_q, u_select.s1_valid_q, p1_valid_q}),
+    .stage_warp('{p1_warp_q, u_select.s1_warp_q, u_select.s2_warp_q, u_select.s3_warp_q}),
+    .stage_from_yield({
+      u_select.s3_from_yield_q, u_select.s2_from_yield_q, u_select.s1_from_yield_q, 1'b0
+    })
 );

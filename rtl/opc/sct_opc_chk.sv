@@ -88,6 +88,21 @@ module sct_opc_chk
     assert property (cu_valid[c] |-> cu_head[c].uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,
                                                                   PIPE_LSU});
 
+    // Need and grant of the previous cycle
+    logic [NUM_OPS-1:0] need_q;
+    logic [NUM_OPS-1:0] grant_q;
+
+    always_ff @(posedge clk_i) begin
+      need_q  <= cu_need[c];
+      grant_q <= cu_grant[c];
+    end
+
+    a_need_update :
+    assert property (!cu_load[c] |=> cu_need[c] == (need_q & ~grant_q));
+
+    a_inflight_exact :
+    assert property (!cu_load[c] |=> cu_inflight[c] == grant_q);
+
     for (genvar o = 0; o < NUM_OPS; o++) begin : g_op
       a_need_kept :
       assert property (cu_need[c][o] && !cu_grant[c][o] && !cu_load[c] |=> cu_need[c][o]);

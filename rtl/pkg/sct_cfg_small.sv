@@ -1,6 +1,7 @@
 // Build configuration of the Small build.
 package sct_cfg_pkg;
 
+  localparam int unsigned WARP_LANES = 32;
   localparam int unsigned NUM_PARTITIONS = 1;
   localparam int unsigned WARPS_PER_PARTITION = 8;
   localparam int unsigned NUM_WARPS = NUM_PARTITIONS * WARPS_PER_PARTITION;

@@ -4,8 +4,8 @@ package sct_pkg;
   import sct_cfg_pkg::*;
 
   // SIZES
-  localparam int unsigned WARP_SIZE = 32;
-  localparam int unsigned HALF_LANES = 16;
+  localparam int unsigned WARP_SIZE = WARP_LANES;
+  localparam int unsigned HALF_LANES = WARP_SIZE / 2;
   localparam int unsigned LINE_BYTES = 128;
   localparam int unsigned NUM_CU = 4;  // collector units per partition
   localparam int unsigned NUM_CB = 16;  // convergence barriers per warp
