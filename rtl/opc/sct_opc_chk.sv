@@ -24,6 +24,7 @@ module sct_opc_chk
     input logic [NUM_OPS-1:0] cu_inflight[NUM_CU],
     input logic [NUM_OPS-1:0] cu_grant[NUM_CU],
     input opc_head_t cu_head[NUM_CU],
+    input bank_t cu_bank[NUM_CU][NUM_OPS],
 
     // WRITEBACK AND RETIRE
     input logic       wb_valid    [NUM_WB],
@@ -52,11 +53,15 @@ module sct_opc_chk
   default disable iff (!rst_ni);
 
   // ONE ACCESS PER BANK
+  logic [NUM_BANKS-1:0] bank_written;  // a writeback holds the bank in this cycle
+
   for (genvar k = 0; k < NUM_BANKS; k++) begin : g_bank
     logic [NUM_WB-1:0] merge_here;
     for (genvar p = 0; p < NUM_WB; p++) begin : g_port
       assign merge_here[p] = merge_q[p] && merge_bank_q[p] == bank_t'(k);
     end
+
+    assign bank_written[k] = write_grant[k] != '0 || merge_here != '0;
 
     a_one_access :
     assert property ($onehot0({write_grant[k], merge_here, read_grant[k]}));
@@ -190,6 +195,23 @@ module sct_opc_chk
     assert property (first_q |-> pipe_valid[q] && pipe_beat[q] && head == head_q);
   end
 
+  // COVER POINTS
+  logic [NUM_CU-1:0] three_in_written_bank;
+
+  for (genvar c = 0; c < NUM_CU; c++) begin : g_cover
+    assign three_in_written_bank[c] = &cu_need[c] && cu_bank[c][1] == cu_bank[c][0] &&
+        cu_bank[c][2] == cu_bank[c][0] && bank_written[cu_bank[c][0]];
+  end
+
+  c_three_sources_written_bank :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |three_in_written_bank);
+
+  c_all_units_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &cu_valid);
+
+  c_staging_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) &pipe_valid);
+
 endmodule
 
 bind sct_opc sct_opc_chk u_sct_opc_chk (
@@ -207,6 +229,7 @@ bind sct_opc sct_opc_chk u_sct_opc_chk (
     .cu_inflight (cu_inflight),
     .cu_grant    (cu_grant),
     .cu_head     (cu_head),
+    .cu_bank     (cu_bank),
     .wb_valid    (wb_valid),
     .wb_ready    (wb_ready),
     .wb_last     (wb_last),
