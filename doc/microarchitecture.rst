@@ -192,3 +192,13 @@ consumers in one cycle:
 - the warp context table in dispatch (5,280 bits in the Large build), which the ALUs and the LSU
   read for any warp at once;
 - the per-warp thread state masks and convergence barriers, which selection reads whole.
+
+The convergence barriers are the largest of these. Each warp has 16 barriers with a 32-bit
+participation mask and a 32-bit arrival mask, so one partition of 16 warps holds
+16 x 16 x 64 = 16,384 barrier flops (32,768 in the Large build, 8,192 in the Small build with its
+8 warps). We keep them in flops for these reasons:
+
+- an exit resolves against all 16 barriers of its warp in one cycle, and a launch clears all of
+  a warp's barriers at once, which a RAM could only do with a row-valid bit per warp;
+- a RAM would hold 16 rows of 1,024 bits, a quarter of the depth of the shallowest wide macro
+  (64 rows of 256 bits), so its four macros would stand three-quarters empty.
