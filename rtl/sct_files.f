@@ -26,6 +26,7 @@ if/sct_dmem_if.sv
 common/sct_reset_sync.sv
 common/sct_ram_sp.sv
 dispatch/sct_dispatch_fit.sv
+dispatch/sct_dispatch_alloc.sv
 dispatch/sct_dispatch.sv
 fetch/sct_fetch_decode.sv
 fetch/sct_fetch_icache.sv

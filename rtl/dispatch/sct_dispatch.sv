@@ -28,8 +28,6 @@ module sct_dispatch
 
   localparam int unsigned NUM_CTAS = NUM_CTA_SLOTS;
   localparam int unsigned WARP_CNT_W = $clog2(NUM_WARPS + 1);
-  localparam int unsigned GRAN_CNT_W = 4;  // R / 8, 1 to 8
-  localparam int unsigned SMEM_CNT_W = $clog2(SMEM_GRANULES + 1);
   localparam int unsigned SMEM_IDX_W = (SMEM_GRANULES > 1) ? $clog2(SMEM_GRANULES) : 1;
   localparam int unsigned THREAD_W = 11;
   localparam int unsigned NUM_TRAP_SRC = 2 * NUM_PARTITIONS + 1;
@@ -43,15 +41,6 @@ module sct_dispatch
   typedef logic [WARP_CNT_W-1:0] warp_cnt_t;
   typedef logic [THREAD_W-1:0] thread_cnt_t;
 
-  typedef enum logic [2:0] {
-    LAUNCH_IDLE,
-    LAUNCH_SMEM,
-    LAUNCH_SMEM_PICK,
-    LAUNCH_WARPS,
-    LAUNCH_COMMIT,
-    LAUNCH_INIT
-  } launch_state_e;
-
   // RESOURCE STATE
   logic [NUM_CTAS-1:0] cta_free_q;
   logic [NUM_WARPS-1:0] warp_free_q;
@@ -64,6 +53,7 @@ module sct_dispatch
   logic [NUM_WARPS-1:0] warp_live_q;  // initialized and not yet freed
   cta_slot_t warp_cta_q[NUM_WARPS];
   logic [NUM_WARPS-1:0] abort_q;
+
   warp_ctx_t ctx_q[NUM_WARPS];
 
   // CTA STATE
@@ -105,39 +95,6 @@ module sct_dispatch
     idle_stable = '1;
     for (int d = 0; d < IDLE_DELAY; d++) idle_stable &= idle_d_q[d];
   end
-
-  // LAUNCH CHECK
-  logic launch_invalid;
-  logic launch_no_fit;
-  warp_cnt_t need_warps;
-  logic [GRAN_CNT_W-1:0] need_grans;
-  logic [SMEM_CNT_W-1:0] need_smem;
-  logic [WARP_CNT_W-1:0] warps_per_part;
-  logic [WARP_CNT_W+GRAN_CNT_W-1:0] grans_per_part;
-  logic [17:0] smem_rounded;
-  logic [THREAD_W:0] threads_rounded;
-
-  assign launch_invalid = (launch_i.pc[1:0] != 2'b00) || (launch_i.threads == '0) ||
-      (launch_i.threads > THREAD_W'(MAX_THREADS)) || (launch_i.regs[2:0] != 3'b000) ||
-      (launch_i.regs < 7'd8) || (launch_i.regs > 7'(MAX_REGS)) ||
-      (launch_i.smem_bytes > 17'(65536));
-
-  assign threads_rounded = {1'b0, launch_i.threads} + (THREAD_W + 1)'(WARP_SIZE - 1);
-  assign smem_rounded = {1'b0, launch_i.smem_bytes} + 18'(SMEM_GRANULE - 1);
-  assign need_warps = WARP_CNT_W'(threads_rounded >> 5);
-  assign need_grans = GRAN_CNT_W'(launch_i.regs >> 3);
-  assign need_smem = SMEM_CNT_W'(smem_rounded >> 10);
-
-  always_comb begin
-    warps_per_part = need_warps;
-    if (NUM_PARTITIONS > 1) warps_per_part = (need_warps + 1'b1) >> 1;
-    grans_per_part = warps_per_part * need_grans;
-  end
-
-  // A CTA whose warps need more granules than one partition holds can never fit either.
-  assign launch_no_fit = ((smem_rounded >> 10) > 18'(SMEM_GRANULES)) ||
-      ((threads_rounded >> 5) > (THREAD_W + 1)'(NUM_WARPS)) ||
-      (grans_per_part > (WARP_CNT_W + GRAN_CNT_W)'(REG_GRANULES));
 
   // DONE QUEUE
   done_t done_fifo_q[DONE_DEPTH];
@@ -200,248 +157,80 @@ module sct_dispatch
 
   assign free_valid = (|cta_ready) && !done_full;
 
-  // LAUNCH SEQUENCER
-  launch_state_e state_q;
-  launch_t desc_q;
-  warp_cnt_t desc_warps_q;
-  logic [GRAN_CNT_W-1:0] desc_grans_q;
-  logic [SMEM_CNT_W-1:0] desc_smem_q;
-  logic [PART_W-1:0] start_part_q;
-  cta_slot_t new_cta_q;
-  logic retry_q;
-  logic [SMEM_GRANULES-1:0] smem_ok_q;
-  logic [SMEM_IDX_W-1:0] smem_base_q;
-  logic [SMEM_GRANULES-1:0] smem_take_q;
-  warp_cnt_t step_q;  // warp being placed or initialized
-  warp_id_t list_slot_q[NUM_WARPS];
-  granule_t list_base_q[NUM_WARPS];
-  logic [NUM_WARPS-1:0] work_warp_free_q;
-  logic [REG_GRANULES-1:0] work_gran_free_q[NUM_PARTITIONS];
-  logic [NUM_WARPS-1:0] take_warp_q;
-  logic [REG_GRANULES-1:0] take_gran_q[NUM_PARTITIONS];
-
+  // LAUNCH
   logic gate_open;
   logic reject;
-  logic start;
+  logic launch_invalid;
   logic commit;
-
-  assign gate_open = ctrl.enable && !ctrl.icache_busy;
-  assign reject = (state_q == LAUNCH_IDLE) && launch_valid_i && gate_open &&
-      (launch_invalid || launch_no_fit) && !free_valid && !done_full;
-  assign start = (state_q == LAUNCH_IDLE) && launch_valid_i && gate_open && !launch_invalid &&
-      !launch_no_fit && retry_q && (|cta_free_q);
-  assign commit = (state_q == LAUNCH_COMMIT) && gate_open;
-  assign launch_ready_o = rst_ni && (reject || commit);
-
-  // first free CTA slot
-  cta_slot_t cta_pick;
-
-  always_comb begin
-    cta_pick = '0;
-    for (int c = NUM_CTAS - 1; c >= 0; c--) begin
-      if (cta_free_q[c]) cta_pick = cta_slot_t'(c);
-    end
-  end
-
-  // partition with fewer resident warps
-  logic [PART_W-1:0] start_part;
-
-  if (NUM_PARTITIONS > 1) begin : g_two_parts
-    logic [LWARP_W:0] busy_count[2];
-
-    always_comb begin
-      for (int p = 0; p < 2; p++) begin
-        busy_count[p] = '0;
-        for (int l = 0; l < WARPS_PER_PARTITION; l++) begin
-          busy_count[p] += (LWARP_W + 1)'(!warp_free_q[l*2+p]);
-        end
-      end
-      start_part = PART_W'(busy_count[1] < busy_count[0]);
-    end
-  end else begin : g_one_part
-    assign start_part = '0;
-  end
-
-  // shared-memory first fit
-  logic [SMEM_GRANULES-1:0] smem_ok;
-  logic [SMEM_IDX_W-1:0] smem_first;
+  launch_t desc;
+  warp_cnt_t desc_warps;
+  cta_slot_t new_cta;
+  logic [SMEM_IDX_W-1:0] smem_base;
   logic [SMEM_GRANULES-1:0] smem_take;
-
-  sct_dispatch_fit #(
-      .N      (SMEM_GRANULES),
-      .MAX_LEN(SMEM_GRANULES)
-  ) u_smem_fit (
-      .free_i(smem_free_q),
-      .len_i (desc_smem_q),
-      .ok_o  (smem_ok)
-  );
-
-  always_comb begin
-    smem_first = '0;
-    for (int g = SMEM_GRANULES - 1; g >= 0; g--) begin
-      if (smem_ok_q[g]) smem_first = SMEM_IDX_W'(g);
-    end
-    smem_take = '0;
-    for (int g = 0; g < SMEM_GRANULES; g++) begin
-      smem_take[g] = (g >= int'(smem_first)) && (g < int'(smem_first) + int'(desc_smem_q));
-    end
-  end
-
-  // warp slot and register granules of the warp being placed
-  logic [PART_W-1:0] step_part;
-  logic [REG_GRANULES-1:0] gran_ok[NUM_PARTITIONS];
-  logic [NUM_PARTITIONS-1:0] place_found;
-  lwarp_id_t place_local[NUM_PARTITIONS];
-  granule_t place_base[NUM_PARTITIONS];
-  logic [REG_GRANULES-1:0] place_grans[NUM_PARTITIONS];
-
-  assign step_part = (NUM_PARTITIONS > 1) ? PART_W'(start_part_q ^ step_q[0]) : '0;
-
-  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_place
-    sct_dispatch_fit #(
-        .N      (REG_GRANULES),
-        .MAX_LEN(8)
-    ) u_gran_fit (
-        .free_i(work_gran_free_q[p]),
-        .len_i (desc_grans_q),
-        .ok_o  (gran_ok[p])
-    );
-
-    always_comb begin
-      logic slot_found;
-      slot_found = 1'b0;
-      place_local[p] = '0;
-      for (int l = WARPS_PER_PARTITION - 1; l >= 0; l--) begin
-        if (work_warp_free_q[l*NUM_PARTITIONS+p]) begin
-          place_local[p] = lwarp_id_t'(l);
-          slot_found = 1'b1;
-        end
-      end
-      place_base[p] = '0;
-      for (int g = REG_GRANULES - 1; g >= 0; g--) begin
-        if (gran_ok[p][g]) place_base[p] = granule_t'(g);
-      end
-      place_found[p] = slot_found && (|gran_ok[p]);
-      for (int g = 0; g < REG_GRANULES; g++) begin
-        place_grans[p][g] = (g >= int'(place_base[p])) &&
-            (g < int'(place_base[p]) + int'(desc_grans_q));
-      end
-    end
-  end
-
-  warp_id_t place_slot;
-
-  assign place_slot = global_of(int'(step_part), place_local[step_part]);
-
-  // sequencer state
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      state_q <= LAUNCH_IDLE;
-      step_q  <= '0;
-      retry_q <= 1'b1;
-    end else begin
-      // a closed gate at commit retries at once; a failed search waits for a free
-      if (free_valid || launch_ready_o || (state_q == LAUNCH_COMMIT && !commit)) retry_q <= 1'b1;
-      else if (start) retry_q <= 1'b0;
-
-      unique case (state_q)
-        LAUNCH_IDLE: if (start) state_q <= LAUNCH_SMEM;
-        LAUNCH_SMEM: state_q <= LAUNCH_SMEM_PICK;
-        LAUNCH_SMEM_PICK: begin
-          step_q <= '0;
-          if (desc_smem_q != '0 && smem_ok_q == '0) state_q <= LAUNCH_IDLE;
-          else state_q <= LAUNCH_WARPS;
-        end
-        LAUNCH_WARPS: begin
-          if (!place_found[step_part]) begin
-            state_q <= LAUNCH_IDLE;
-          end else if (step_q + 1'b1 == desc_warps_q) begin
-            state_q <= LAUNCH_COMMIT;
-          end
-          step_q <= step_q + 1'b1;
-        end
-        LAUNCH_COMMIT: begin
-          step_q <= '0;
-          if (commit) state_q <= LAUNCH_INIT;
-          else state_q <= LAUNCH_IDLE;
-        end
-        LAUNCH_INIT: begin
-          step_q <= step_q + 1'b1;
-          if (step_q + 1'b1 == desc_warps_q) state_q <= LAUNCH_IDLE;
-        end
-        default: state_q <= LAUNCH_IDLE;
-      endcase
-    end
-  end
-
-  // attempt data
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      desc_q <= launch_i;
-      desc_warps_q <= need_warps;
-      desc_grans_q <= need_grans;
-      desc_smem_q <= need_smem;
-      start_part_q <= start_part;
-      new_cta_q <= cta_pick;
-      work_warp_free_q <= warp_free_q;
-      work_gran_free_q <= gran_free_q;
-      take_warp_q <= '0;
-      for (int p = 0; p < NUM_PARTITIONS; p++) take_gran_q[p] <= '0;
-    end
-    if (state_q == LAUNCH_SMEM) smem_ok_q <= smem_ok;
-    if (state_q == LAUNCH_SMEM_PICK) begin
-      smem_base_q <= smem_first;
-      smem_take_q <= (desc_smem_q == '0) ? '0 : smem_take;
-    end
-    if (state_q == LAUNCH_WARPS && place_found[step_part]) begin
-      list_slot_q[step_q[WARP_W-1:0]] <= place_slot;
-      list_base_q[step_q[WARP_W-1:0]] <= place_base[step_part];
-      work_warp_free_q[place_slot] <= 1'b0;
-      take_warp_q[place_slot] <= 1'b1;
-      work_gran_free_q[step_part] <= work_gran_free_q[step_part] & ~place_grans[step_part];
-      take_gran_q[step_part] <= take_gran_q[step_part] | place_grans[step_part];
-    end
-  end
-
-  // WARP INIT
+  logic [NUM_WARPS-1:0] take_warp;
+  logic [REG_GRANULES-1:0] take_gran[NUM_PARTITIONS];
   logic init_valid;
   warp_id_t init_slot;
-  warp_id_t init_step;
+  logic [4:0] init_order;
   logic init_last;
   lane_mask_t init_mask;
+  granule_t init_base;
 
-  assign init_valid = (state_q == LAUNCH_INIT);
-  assign init_step  = step_q[WARP_W-1:0];
-  assign init_slot  = list_slot_q[init_step];
-  assign init_last  = (step_q + 1'b1 == desc_warps_q);
+  assign gate_open = ctrl.enable && !ctrl.icache_busy;
+  assign launch_ready_o = rst_ni && (reject || commit);
 
-  always_comb begin
-    init_mask = '1;
-    if (init_last && desc_q.threads[4:0] != '0)
-      init_mask = (lane_mask_t'(1) << desc_q.threads[4:0]) - 1'b1;
-  end
+  sct_dispatch_alloc u_alloc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .launch_valid_i(launch_valid_i),
+      .launch_i      (launch_i),
+      .gate_open_i   (gate_open),
+      .report_room_i (!free_valid && !done_full),
+      .free_valid_i  (free_valid),
+      .cta_free_i    (cta_free_q),
+      .warp_free_i   (warp_free_q),
+      .smem_free_i   (smem_free_q),
+      .gran_free_i   (gran_free_q),
+      .reject_o      (reject),
+      .invalid_o     (launch_invalid),
+      .commit_o      (commit),
+      .desc_o        (desc),
+      .desc_warps_o  (desc_warps),
+      .new_cta_o     (new_cta),
+      .smem_base_o   (smem_base),
+      .smem_take_o   (smem_take),
+      .take_warp_o   (take_warp),
+      .take_gran_o   (take_gran),
+      .init_valid_o  (init_valid),
+      .init_slot_o   (init_slot),
+      .init_order_o  (init_order),
+      .init_last_o   (init_last),
+      .init_mask_o   (init_mask),
+      .init_base_o   (init_base)
+  );
 
+  // WARP INIT
   assign warp_ctl.init_valid = init_valid;
   assign warp_ctl.init_warp = init_slot;
-  assign warp_ctl.init_pc = desc_q.pc;
+  assign warp_ctl.init_pc = desc.pc;
   assign warp_ctl.init_mask = init_mask;
-  assign warp_ctl.init_regs = desc_q.regs;
-  assign warp_ctl.init_reg_base = list_base_q[init_step];
+  assign warp_ctl.init_regs = desc.regs;
+  assign warp_ctl.init_reg_base = init_base;
   assign warp_ctl.abort = abort_q;
 
   always_ff @(posedge clk_i) begin
     if (init_valid) begin
-      ctx_q[init_slot].cta <= desc_q.cta;
-      ctx_q[init_slot].cta_threads <= desc_q.threads;
-      ctx_q[init_slot].warp_in_cta <= 5'(step_q);
-      ctx_q[init_slot].param <= desc_q.param;
-      ctx_q[init_slot].smem_base <= SMEM_ADDR_W'(smem_base_q) << 10;
-      ctx_q[init_slot].smem_bytes <= SMEM_ADDR_W'(desc_q.smem_bytes);
-      ctx_q[init_slot].regs <= desc_q.regs;
-      ctx_q[init_slot].reg_base <= list_base_q[init_step];
-      ctx_q[init_slot].cta_slot <= new_cta_q;
+      ctx_q[init_slot].cta <= desc.cta;
+      ctx_q[init_slot].cta_threads <= desc.threads;
+      ctx_q[init_slot].warp_in_cta <= init_order;
+      ctx_q[init_slot].param <= desc.param;
+      ctx_q[init_slot].smem_base <= SMEM_ADDR_W'(smem_base) << 10;
+      ctx_q[init_slot].smem_bytes <= SMEM_ADDR_W'(desc.smem_bytes);
+      ctx_q[init_slot].regs <= desc.regs;
+      ctx_q[init_slot].reg_base <= init_base;
+      ctx_q[init_slot].cta_slot <= new_cta;
       ctx_q[init_slot].launch_mask <= init_mask;
-      warp_cta_q[init_slot] <= new_cta_q;
+      warp_cta_q[init_slot] <= new_cta;
     end
   end
 
@@ -605,8 +394,8 @@ module sct_dispatch
           abort_age_q[trap_cta[s]] <= '0;
         end
       end
-      if (init_valid && init_last) cta_live_q[new_cta_q] <= 1'b1;
-      if (commit) trapped_q[new_cta_q] <= 1'b0;
+      if (init_valid && init_last) cta_live_q[new_cta] <= 1'b1;
+      if (commit) trapped_q[new_cta] <= 1'b0;
       if (free_valid) begin
         cta_live_q[free_cta] <= 1'b0;
         trapped_q[free_cta]  <= 1'b0;
@@ -627,11 +416,11 @@ module sct_dispatch
       end
     end
     if (commit) begin
-      cta_index_q[new_cta_q] <= desc_q.cta;
-      cta_warps_q[new_cta_q] <= desc_warps_q;
-      cta_finished_q[new_cta_q] <= '0;
-      cta_threads_q[new_cta_q] <= desc_q.threads;
-      bar_arrived_q[new_cta_q] <= '0;
+      cta_index_q[new_cta] <= desc.cta;
+      cta_warps_q[new_cta] <= desc_warps;
+      cta_finished_q[new_cta] <= '0;
+      cta_threads_q[new_cta] <= desc.threads;
+      bar_arrived_q[new_cta] <= '0;
     end
   end
 
@@ -656,7 +445,7 @@ module sct_dispatch
       end
       if (init_valid) begin
         warp_live_q[init_slot] <= 1'b1;
-        abort_q[init_slot] <= trapped_q[new_cta_q] || trap_new[new_cta_q];
+        abort_q[init_slot] <= trapped_q[new_cta] || trap_new[new_cta];
       end
     end
   end
@@ -670,10 +459,10 @@ module sct_dispatch
       for (int p = 0; p < NUM_PARTITIONS; p++) gran_free_q[p] <= '1;
     end else begin
       if (commit) begin
-        cta_free_q[new_cta_q] <= 1'b0;
-        warp_free_q <= warp_free_q & ~take_warp_q;
-        smem_free_q <= smem_free_q & ~smem_take_q;
-        for (int p = 0; p < NUM_PARTITIONS; p++) gran_free_q[p] <= gran_free_q[p] & ~take_gran_q[p];
+        cta_free_q[new_cta] <= 1'b0;
+        warp_free_q <= warp_free_q & ~take_warp;
+        smem_free_q <= smem_free_q & ~smem_take;
+        for (int p = 0; p < NUM_PARTITIONS; p++) gran_free_q[p] <= gran_free_q[p] & ~take_gran[p];
       end
       if (free_valid) begin
         cta_free_q[free_cta] <= 1'b1;
@@ -695,11 +484,11 @@ module sct_dispatch
   always_ff @(posedge clk_i) begin
     if (commit) begin
       for (int g = 0; g < SMEM_GRANULES; g++) begin
-        if (smem_take_q[g]) smem_owner_q[g] <= new_cta_q;
+        if (smem_take[g]) smem_owner_q[g] <= new_cta;
       end
       for (int p = 0; p < NUM_PARTITIONS; p++) begin
         for (int g = 0; g < REG_GRANULES; g++) begin
-          if (take_gran_q[p][g]) gran_owner_q[p][g] <= new_cta_q;
+          if (take_gran[p][g]) gran_owner_q[p][g] <= new_cta;
         end
       end
     end
@@ -731,7 +520,7 @@ module sct_dispatch
       resident_warps_q <= '0;
     end else begin
       resident_ctas_q <= resident_ctas_q + 5'(commit) - 5'(free_valid);
-      resident_warps_q <= resident_warps_q + (commit ? 6'(desc_warps_q) : 6'd0) -
+      resident_warps_q <= resident_warps_q + (commit ? 6'(desc_warps) : 6'd0) -
           (free_valid ? 6'(cta_warps_q[free_cta]) : 6'd0);
     end
   end
