@@ -189,6 +189,7 @@ Arrays over 4,096 bits sit behind the RAM wrapper, with these exceptions, each r
 consumers in one cycle:
 
 - the cache tags and valid bits (a lookup and an invalidation can meet in one cycle);
-- the warp context table in dispatch (5,280 bits in the Large build), which the ALUs and the LSU
-  read for any warp at once;
+- the warp context table in dispatch, which the ALUs and the LSU read for any warp at once. It
+  is held as one array per field, so that no array passes 4,096 bits (the largest is 1,024 bits
+  in the Large build);
 - the per-warp thread state masks and convergence barriers, which selection reads whole.

@@ -54,7 +54,16 @@ module sct_dispatch
   cta_slot_t warp_cta_q[NUM_WARPS];
   logic [NUM_WARPS-1:0] abort_q;
 
-  warp_ctx_t ctx_q[NUM_WARPS];
+  // Context, one array per field, so that no array passes the 4,096-bit limit of flop arrays.
+  word_t ctx_cta_q[NUM_WARPS];
+  logic [10:0] ctx_threads_q[NUM_WARPS];
+  logic [4:0] ctx_order_q[NUM_WARPS];
+  word_t ctx_param_q[NUM_WARPS];
+  logic [SMEM_ADDR_W-1:0] ctx_smem_base_q[NUM_WARPS];
+  logic [SMEM_ADDR_W-1:0] ctx_smem_bytes_q[NUM_WARPS];
+  logic [6:0] ctx_regs_q[NUM_WARPS];
+  granule_t ctx_reg_base_q[NUM_WARPS];
+  lane_mask_t ctx_mask_q[NUM_WARPS];
 
   // CTA STATE
   logic [NUM_CTAS-1:0] cta_live_q;  // every warp initialized
@@ -220,22 +229,32 @@ module sct_dispatch
 
   always_ff @(posedge clk_i) begin
     if (init_valid) begin
-      ctx_q[init_slot].cta <= desc.cta;
-      ctx_q[init_slot].cta_threads <= desc.threads;
-      ctx_q[init_slot].warp_in_cta <= init_order;
-      ctx_q[init_slot].param <= desc.param;
-      ctx_q[init_slot].smem_base <= SMEM_ADDR_W'(smem_base) << 10;
-      ctx_q[init_slot].smem_bytes <= SMEM_ADDR_W'(desc.smem_bytes);
-      ctx_q[init_slot].regs <= desc.regs;
-      ctx_q[init_slot].reg_base <= init_base;
-      ctx_q[init_slot].cta_slot <= new_cta;
-      ctx_q[init_slot].launch_mask <= init_mask;
+      ctx_cta_q[init_slot] <= desc.cta;
+      ctx_threads_q[init_slot] <= desc.threads;
+      ctx_order_q[init_slot] <= init_order;
+      ctx_param_q[init_slot] <= desc.param;
+      ctx_smem_base_q[init_slot] <= SMEM_ADDR_W'(smem_base) << 10;
+      ctx_smem_bytes_q[init_slot] <= SMEM_ADDR_W'(desc.smem_bytes);
+      ctx_regs_q[init_slot] <= desc.regs;
+      ctx_reg_base_q[init_slot] <= init_base;
+      ctx_mask_q[init_slot] <= init_mask;
       warp_cta_q[init_slot] <= new_cta;
     end
   end
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_ctx
-    assign ctx.ctx[w] = ctx_q[w];
+    assign ctx.ctx[w] = '{
+            cta: ctx_cta_q[w],
+            cta_threads: ctx_threads_q[w],
+            warp_in_cta: ctx_order_q[w],
+            param: ctx_param_q[w],
+            smem_base: ctx_smem_base_q[w],
+            smem_bytes: ctx_smem_bytes_q[w],
+            regs: ctx_regs_q[w],
+            reg_base: ctx_reg_base_q[w],
+            cta_slot: warp_cta_q[w],
+            launch_mask: ctx_mask_q[w]
+        };
   end
 
   // TRAP INTAKE
@@ -301,7 +320,7 @@ module sct_dispatch
   always_comb begin
     for (int s = 0; s < NUM_TRAP_SRC; s++) begin
       trap_cta[s]   = warp_cta_q[trap_warp_q[s]];
-      trap_order[s] = ctx_q[trap_warp_q[s]].warp_in_cta;
+      trap_order[s] = ctx_order_q[trap_warp_q[s]];
       trap_live[s]  = trap_valid_q[s] && warp_live_q[trap_warp_q[s]] && !trapped_q[trap_cta[s]];
     end
     for (int s = 0; s < NUM_TRAP_SRC; s++) begin
