@@ -69,8 +69,6 @@ module sct_regs
     NUM_COUNTERS
   } counter_e;
 
-  localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
-
   // APB HANDSHAKE
   logic       access;
   logic       ack_q;
@@ -194,9 +192,6 @@ module sct_regs
   // READ MUX
   logic [31:0] read_data;
   logic        mapped;
-  logic [ 9:0] counter_offset;
-
-  assign counter_offset = word_addr - ADDR_COUNTER_BASE;
 
   always_comb begin
     read_data = '0;
@@ -224,10 +219,13 @@ module sct_regs
       ADDR_TRAP_MASK: read_data = trap_q.mask;
       ADDR_TRAP_PC:   read_data = trap_q.pc;
       default: begin
-        if (word_addr >= ADDR_COUNTER_BASE && counter_offset < 10'(NUM_COUNTERS)) begin
-          read_data = counter_q[COUNTER_W'(counter_offset)];
-        end else begin
-          mapped = 1'b0;
+        // Select by compare, so that no index runs past the last counter.
+        mapped = 1'b0;
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (word_addr == ADDR_COUNTER_BASE + 10'(i)) begin
+            read_data = counter_q[i];
+            mapped = 1'b1;
+          end
         end
       end
     endcase
