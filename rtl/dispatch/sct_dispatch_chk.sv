@@ -26,7 +26,14 @@ module sct_dispatch_chk
     input logic     [ REG_GRANULES-1:0] take_gran_q   [NUM_PARTITIONS],
     input logic                         init_valid,
     input warp_id_t                     init_slot,
-    input logic     [              5:0] resident_warps
+    input logic     [              5:0] resident_warps,
+    input logic                         launch_fits,
+    input logic                         smem_short,
+    input logic                         slot_short,
+    input logic                         gran_short,
+    input logic     [NUM_CTA_SLOTS-1:0] trapped_q,
+    input logic     [NUM_CTA_SLOTS-1:0] cta_all_idle,
+    input logic     [              1:0] abort_age_q   [ NUM_CTA_SLOTS]
 );
 
   // HANDSHAKES
@@ -79,6 +86,43 @@ module sct_dispatch_chk
   )))
   else $error("dispatch: resident warp count disagrees with the slot bitmap");
 
+  // COVER POINTS
+  // A warp of an aborted CTA that stays busy this long past the abort settle time is waiting on
+  // memory, because every other pipe (the divider too) drains sooner.
+  localparam int unsigned DRAIN_CYCLES = 64;
+  localparam int unsigned ABORT_SETTLE = 3;
+
+  logic [NUM_CTA_SLOTS-1:0] draining;
+  logic [6:0] drain_count_q;
+
+  for (genvar c = 0; c < NUM_CTA_SLOTS; c++) begin : g_drain
+    assign draining[c] = cta_live_q[c] && trapped_q[c] && (abort_age_q[c] == 2'(ABORT_SETTLE)) &&
+        !cta_all_idle[c];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || draining == '0) drain_count_q <= '0;
+    else if (drain_count_q != 7'(DRAIN_CYCLES)) drain_count_q <= drain_count_q + 1'b1;
+  end
+
+  c_refuse_cta_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) launch_fits && (cta_free_q == '0));
+
+  c_refuse_smem :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) smem_short);
+
+  c_refuse_warp_slot :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) slot_short);
+
+  c_refuse_reg_granules :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) gran_short);
+
+  c_abort_drains_misses :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) drain_count_q == 7'(DRAIN_CYCLES));
+
+  c_all_cta_barriers_used :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cta_free_q == '0);
+
 endmodule
 
 bind sct_dispatch sct_dispatch_chk u_chk (
@@ -105,5 +149,12 @@ bind sct_dispatch sct_dispatch_chk u_chk (
     .take_gran_q   (take_gran),
     .init_valid    (init_valid),
     .init_slot     (init_slot),
-    .resident_warps(resident_warps_q)
+    .resident_warps(resident_warps_q),
+    .launch_fits   (u_alloc.launch_fits),
+    .smem_short    (u_alloc.smem_short),
+    .slot_short    (u_alloc.slot_short),
+    .gran_short    (u_alloc.gran_short),
+    .trapped_q     (trapped_q),
+    .cta_all_idle  (cta_all_idle),
+    .abort_age_q   (abort_age_q)
 );

@@ -95,6 +95,24 @@ module sct_fetch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) icache_inval |=> icache_busy)
   else $error("fetch: invalidation not shown as busy");
 
+  // COVER POINTS
+  logic [NUM_WARPS-1:0] buffer_full;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_full
+    assign buffer_full[w] = (count_q[w] == 2'(IBUF_DEPTH));
+  end
+
+  c_four_refills :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q == '1);
+
+  // An invalidation that meets a refill in flight marks it stale, so the line is not installed.
+  c_inval_during_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      icache_inval && ((outstanding_q != '0) || req_valid));
+
+  c_buffer_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |buffer_full);
+
 endmodule
 
 bind sct_fetch sct_fetch_chk u_chk (
