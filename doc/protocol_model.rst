@@ -8,9 +8,10 @@ models the L1D cycle by cycle, with its tables read at the start of a cycle and 
 end, so that a request meeting a free, an install or an invalidation in one cycle is explored.
 Both are checked with rumur at the smallest sizes at which requests collide. Against the
 rules as first written they found a deadlock in the wake-up of order waiters, a FENCE
-guarantee stated more strongly than the design gives, a missing hold for an atomic behind an
-aq atomic, and seven same-cycle cases that the L1D pipeline must handle. Each is listed below
-with its fix and the test that should reproduce it.
+guarantee stated more strongly than the design gives, a second fence per warp that the L1D
+had no room for, and seven same-cycle cases that the L1D pipeline must handle. Each is listed
+below with its fix and the test that should reproduce it. The models were then brought into
+line with the L1D and LSU RTL, rule by rule, as the comparison below records.
 
 Message model
 -------------
@@ -18,15 +19,25 @@ Message model
 Each warp has one thread, which issues a nondeterministic sequence of loads, stores,
 atomics, atomics with aq and FENCEs to any line. The scheduler applies the holds of the
 microarchitecture notes: a load or store waits for the warp's atomics, an atomic waits for the
-warp's stores and loads and for an earlier aq atomic, a FENCE issues only into an empty warp,
-and a warp has one memory instruction between issue and acceptance and one replay entry.
+warp's stores and loads, a FENCE issues only into an empty warp, and a warp has one memory
+instruction between issue and acceptance and one replay entry. An atomic may issue behind an
+aq atomic of its warp that is still waiting for its fence.
 
-The L1D takes a line request in one step and either accepts it (hit, merge into an MSHR or a
-queued miss, new MSHR, new queued miss, write-tracker entry, atomic entry, FENCE) or refuses
-it with its resource (MSHR, write tracker, order, port). The refusal travels back as a message.
-A free of its resource while it travels marks it stale, which stands for ``refuse_seq``
-differing from the scheduler's sum at arrival. Waiters are woken oldest first, one per freed
-entry, except order waiters, which are all woken by each MSHR free.
+The L1D takes a line request in one step and either accepts it (hit, merge into an MSHR, new
+MSHR, new queued miss, write-tracker entry, atomic entry, FENCE) or refuses it with its
+resource (MSHR, write tracker, order). A load whose line has a queued miss is refused for the
+MSHR resource. An atomic that finds the atomic queue full is held at the L1D input, which
+blocks every warp's line requests until the queue has room. The refusal travels back as a
+message. A free of its resource while it travels marks it stale, which stands for
+``refuse_seq`` differing from the scheduler's sum at arrival. Waiters are woken oldest first,
+one per freed entry, except order waiters, which are all woken by each MSHR free. MSHR
+waiters are woken by each freed pending request and each miss-queue dequeue.
+
+FENCEs and the fences of aq atomics enter one fence queue in order (four entries, as in the
+LSU). The L1D runs the head alone. When it starts it marks the MSHRs, queued misses, writes and
+atomics present, and it completes, invalidates every line and retires its instruction once all
+of them are gone. An aq atomic queues its fence when its response arrives and retires at the
+fence's completion.
 
 The AXI read channel has one outstanding read per MSHR ID. The L2 reads the line when it
 takes the AR, and the R data of different IDs return in any order. Writes use one ID, so the
@@ -47,16 +58,21 @@ every table as it stood at the start of the cycle:
 - a B or atomic response frees its entry and lowers the AR hold count of the MSHR of its line;
 - an MSHR whose hold count is zero sends its AR (at the earliest the cycle after allocation);
 - the miss-queue head takes a free MSHR;
-- a FENCE whose MSHRs and queued misses have all completed invalidates every line;
+- the running fence completes and invalidates every line once every MSHR, queued miss, write
+  and atomic that it marked at its start has gone in an earlier cycle, or else the queue head
+  starts if no fence is running;
 - the decide stage accepts or refuses the request that was in the tag stage in the previous
   cycle, and its report reaches the scheduler in the next cycle;
 - the scheduler wakes waiters with this cycle's free counts and takes last cycle's reports.
 
-The line valid bits take the invalidation first, then the install, then a store's eviction.
-The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request table,
-miss queue, write tracker, atomic tracker, fill buffer) and the replay logic of the scheduler.
+An atomic that finds the atomic queue full stays in the decide stage, and the tag stage takes
+nothing new, until the queue has room. The line valid bits take a store's eviction first, then
+the install, then the invalidation, so an invalidation also removes a line installed in its
+cycle. The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request
+table, miss queue, write tracker, atomic tracker, fill buffer), the fence queue and the replay
+logic of the scheduler.
 The switches at the top of the file name the same-cycle rules below. Each is true in the
-design, and turning one off makes the checker fail.
+design, and the removal runs below show which of them the checker needs.
 
 Properties
 ----------
@@ -72,8 +88,8 @@ outstanding).
   that word, or a later value. It returns no value from a later access of its thread, and a
   later load of the thread never returns an older value than an earlier one.
 - Order: the writes of one thread to one word reach memory in program order.
-- FENCE and aq: a load after a FENCE sees at least what the L2 held when the FENCE reached the
-  L1D, and a load after an aq atomic sees at least what the L2 held when the atomic's response
+- FENCE and aq: a load after a FENCE sees at least what the L2 held when the FENCE entered the
+  fence queue, and a load after an aq atomic sees at least what the L2 held when the atomic's response
   arrived.
 - Atomics seen by other warps: a load accepted after an atomic's response has arrived
   returns that atomic's result or a later value (the row of the interface specification's
@@ -86,17 +102,20 @@ outstanding).
 
 Covers make sure that the interesting cases are reached. A cover that is never hit fails the
 run. They include a refusal woken at its arrival and refused again (DR-07 of the design
-review), a write by another core between a refill's read and its data (DR-09), a FENCE and an
-aq atomic that wait for a miss, a merge in the cycle its MSHR frees, a merge in the cycle its
-queued miss moves, a miss in the cycle a write to its line is answered, a store refused in the
-cycle its MSHR frees and a line request in the cycle of an invalidation.
+review), a write by another core between a refill's read and its data (DR-09), a fence that
+waits for a miss, a fence queued behind another, two fences of one warp queued, an aq fence
+that waits for a later atomic of its own warp, an atomic held for the atomic queue, a load
+refused behind a queued miss of its line (in the pipeline, in the cycle that miss moves), a
+merge in the cycle its MSHR frees, a miss in the cycle a write to its line is answered, a store
+refused in the cycle its MSHR frees, a line request and an install in the cycle of an
+invalidation.
 
 Sizes and results
 -----------------
 
 Every configuration has two warps of one thread, one word per line, a write tracker of one
-entry, one atomic in flight and one write by another core. The default configuration is the
-one in the files. The others change constants at the top of the file.
+entry, one atomic in flight, a fence queue of four entries and one write by another core. The
+default configuration is the one in the files, and ``make model`` runs the two defaults.
 
 .. list-table::
    :header-rows: 1
@@ -112,79 +131,54 @@ one in the files. The others change constants at the top of the file.
      - 3
      - 1, 1, 3
      - 2 per warp
-     - 922,671
-     - 22 s
-     - 84 MB
-   * - Message, two MSHRs
-     - 3
-     - 2, 1, 3
-     - 2 per warp
-     - 1,008,644
-     - 25 s
-     - 90 MB
-   * - Message, deep
-     - 2
-     - 1, 1, 2
-     - 3 per warp, 5 in all
-     - 9,145,453
-     - 123 s
-     - 875 MB
+     - 1,614,953
+     - 138 s
+     - 164 MB
    * - Pipeline, default
+     - 2
+     - 1, 1, 3
+     - 2 per warp
+     - 912,019
+     - 177 s
+     - 85 MB
+   * - Pipeline, three lines
      - 3
      - 1, 1, 3
      - 2 per warp
-     - 1,692,387
-     - 68 s
-     - 164 MB
-   * - Pipeline, two MSHRs
-     - 3
-     - 2, 1, 4
-     - 2 per warp
-     - 1,774,302
-     - 77 s
-     - 177 MB
+     - 2,008,674
+     - 125 s
+     - 180 MB
 
-Every configuration passes, with every cover hit. The times were measured on an 8-thread
-Xeon at 2.0 GHz that was shared with other jobs (load average 12 to 22), so they vary by
-about a factor of two between runs. Each run was made with these commands, from the
-repository root, with the constants changed first for the non-default configurations:
+All three pass, with every cover hit. The times were measured with two checker threads on an
+8-thread machine shared with other jobs (load average 14 to 30), so they vary between runs.
+The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
+so the default was cut to two lines and the three-line run is made by hand.
+Each run was made with these commands, from the repository root:
 
 .. code-block:: sh
 
    mkdir -p build/model
-   rumur --deadlock-detection stuttering --pack-state off --threads 8 \
+   rumur --deadlock-detection stuttering --pack-state off --threads 2 \
        model/sct_mem_msg.m --output build/model/sct_mem_msg.c
    cc -std=c11 -O2 -mcx16 -o build/model/sct_mem_msg build/model/sct_mem_msg.c -lpthread
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
-The pipeline model is run the same way. The verifier exits with 0 when it finds no error and
-every cover is hit. ``make model`` runs the two default configurations with rumur's default
-options, which took 25 s and 97 s on the same machine. The other configurations are made with
-these edits of the constants:
+The pipeline model is run the same way, and ``make model JOBS=2`` gives the same runs. The
+verifier exits with 0 when it finds no error and every cover is hit.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Configuration
-     - Edits
-   * - Message, two MSHRs
-     - ``MSHRS: 2``
-   * - Message, deep
-     - ``LINES: 2``, ``PRT: 2``, ``OPS: 3``, ``TOTAL: 5``
-   * - Pipeline, two MSHRs
-     - ``MSHRS: 2``, ``PRT: 4``
-
-The deep configuration was cut from six instructions in all to five. With six it had
-explored more than 30 million states after five minutes and was stopped.
+The earlier models, with one fence per warp and the other rules the comparison below
+replaced, also passed in larger configurations: two MSHRs in each model, and a deep message
+configuration with two lines, two pending requests and five instructions in all. Those
+configurations have not been run on the present models.
 
 Rules checked by removal
 ------------------------
 
-Each rule below is a switch in a model. With the switch off, the checker fails as shown, so
-no rule is left unchecked and no property passes vacuously. All were run at the default
-sizes, and each failed within 8 seconds. The first failure found depends on the order in
-which the threads of the checker explore, so a run may report another symptom of the same
-fault.
+Each rule below is a switch in a model. With the switch off, the checker should fail, so that
+no rule is left unchecked and no property passes vacuously. All were run on the present models
+at the default sizes, and each failure came within 11 seconds. The first failure found depends
+on the order in which the threads of the checker explore, so a run may report another symptom
+of the same fault.
 
 .. list-table::
    :header-rows: 1
@@ -194,50 +188,51 @@ fault.
      - Failure found
    * - A refill's AR waits for writes to its line
      - Message
-     - A load returns a value from before its thread's earlier store
+     - A load returns a value before its thread's earlier store reached memory
    * - A refill's AR waits for atomics to its line
      - Message
-     - A load returns a value from before its thread's earlier atomic
+     - A load returns a value older than its thread may see
    * - A store to a line with an MSHR or queued miss is refused
      - Message
-     - A load returns a value from before its thread's earlier store
+     - A load returns a value newer than a later access of its thread
    * - An atomic to a line with an MSHR or queued miss is refused
      - Message
-     - A load returns a value from before its thread's earlier atomic
+     - A load returns a value older than its thread may see
    * - Stores and atomics evict their line
      - Message
-     - A load hits its line as it was before its thread's store
-   * - FENCE waits for the MSHRs and queued misses present at its arrival
+     - A load hits its line before its thread's store reached memory
+   * - A fence waits for the MSHRs and queued misses present at its start
      - Message
-     - DR-09 (trace C below)
+     - A load returns a value older than its thread may see (DR-09, trace C below)
    * - Order waiters are all woken by an MSHR free
      - Both
      - Deadlock (trace A)
    * - FENCE visibility is taken at its arrival
      - Message
-     - Trace B
+     - A load returns a value older than its thread may see (trace B)
    * - The decide stage sees the previous cycle's updates
      - Pipeline
-     - Decisions on stale compares, such as two misses for one line (trace E) or a wrong AR
-       hold count
+     - Two misses for one line (trace E)
    * - A merge in the cycle its MSHR frees takes that fill
      - Pipeline
-     - A request left on a freed MSHR, a hang (trace F)
-   * - A merge in the cycle its queued miss moves follows it
-     - Pipeline
-     - A request left behind, a hang (trace G)
-   * - The queue head takes any free MSHR before a new miss
-     - Pipeline
-     - One MSHR given to two misses (trace H)
+     - A request left on a freed MSHR (trace F)
    * - The AR hold count leaves out writes answered in its cycle
      - Pipeline
-     - An AR never sent, a hang (trace I)
+     - Deadlock, an AR never sent (trace I)
    * - A refusal arriving with a free of its resource is woken
      - Pipeline
      - Deadlock (trace J)
-   * - A FENCE completes after the cycle its last MSHR frees
-     - Pipeline
-     - A stale line survives the invalidation (trace K)
+
+Two switches of the pipeline model no longer fail when turned off at the default size, and
+are kept because the RTL has both rules:
+
+- ``QUEUE_FIRST`` (the queue head takes any free MSHR before a new miss). Its failure, trace H,
+  needs a third line, and the default pipeline configuration has two. With three lines and the
+  switch off, the checker fails within two seconds on one MSHR given to two misses.
+- ``FENCE_DONE_AFTER_FREE`` (a fence completes after the cycle its last MSHR frees). With the
+  RTL's order of valid-bit updates the invalidation also removes a line installed in its own
+  cycle, so trace K cannot happen even when the fence completes in the cycle of the last
+  beat. The run without the switch passes (921,222 states). The RTL keeps both protections.
 
 Rules settled
 -------------
@@ -255,17 +250,19 @@ of other warps holds as written.
   L1D unit testbench does.
 - After an LR or AMO with aq, the warp's later loads see the L2 as it was when the response
   of the instruction's last lane arrived.
-- An aq atomic instruction starts its fence in the L1D when the response of its last lane
-  arrives, and retires only after the invalidation, so the warp's later loads wait for it.
-- An atomic of a warp waits while the warp has an aq atomic in flight, so the L1D has at most
-  one fence per warp. The RTL has no such hold in the scheduler. Its L1D queues up to four
-  fences instead, which the models do not cover.
+- An aq atomic instruction queues its fence when the response of its last lane arrives, and
+  retires only after the invalidation, so the warp's later loads wait for it.
+- An atomic of a warp may issue while the warp has an aq atomic in flight. The fences of both
+  queue in the LSU's fence queue, which the L1D serves one at a time in order. A fence waits
+  for every write and atomic accepted before it starts and for the MSHRs and queued misses
+  present at its start.
 - Each MSHR free wakes every waiter on ``WAIT_ORDER``. Oldest-first wake-up is kept for the
   other resources, because a waiter that gets an entry of one of them always frees an entry
   of the same resource later, and the models find no deadlock there.
-- ``wake_count`` counts, per cycle, MSHRs and pending-request entries freed (``WAIT_MSHR``),
-  B responses (``WAIT_WTRACK``), atomic responses (``WAIT_PORT``) and MSHRs freed
-  (``WAIT_ORDER``).
+- ``wake_count`` counts, per cycle, pending-request entries freed and miss-queue dequeues
+  (``WAIT_MSHR``), B responses (``WAIT_WTRACK``), atomic responses (``WAIT_PORT``) and MSHRs
+  freed (``WAIT_ORDER``). An MSHR free needs no ``WAIT_MSHR`` count of its own, because every
+  MSHR frees in the cycle of, or after, its last pending request.
 - ``refuse_seq`` is the wake sum before the cycle whose tables the refusal was decided on. A
   refusal that arrives in a cycle with frees of its resource joins the waiters as the youngest
   and is woken if that cycle's count reaches it.
@@ -274,25 +271,115 @@ of other warps holds as written.
   MSHR free and write or atomic free.
 - A load that merges into an MSHR in the cycle of its last beat enters the fill buffer with
   that fill.
-- A load that merges into a queued miss in the cycle the miss moves is linked to the MSHR it
-  moves to.
-- A load may merge into a queued miss, so each line has at most one queued miss.
+- A load whose line has a queued miss is refused for ``WAIT_MSHR`` rather than merged, so each
+  line has at most one queued miss and a queued miss has exactly one pending request.
 - The miss-queue head takes any free MSHR in every cycle, ahead of new misses, and a new miss
   joins the queue while the queue is not empty.
 - An MSHR counts the writes and atomics to its line that are still unanswered when it is
   allocated or its queued miss moves, leaving out any answered in that cycle. Its AR leaves
   when the count reaches zero.
 - A FENCE completes at the earliest in the cycle after its last MSHR frees, so its
-  invalidation comes after that MSHR's install. An install from another MSHR in the cycle of
-  the invalidation may survive it.
+  invalidation comes after that MSHR's install. The invalidation is applied after the install
+  of its own cycle, so no line installed in that cycle survives it.
 - The L1D keeps in-flight atomics in order, for their in-order responses and for the AR holds.
-  When that tracker is full an atomic is refused with ``WAIT_PORT``.
+  When that tracker is full the atomic is held at the L1D input, not refused.
 - A line request's acceptance reaches the scheduler no later than its first writeback.
 
 Two points are left to the RTL. The fill buffer must hold a line until every request merged
 into it has been written back, because R data cannot be held back. The models give each
-pending request its own copy of the data. The depth of the atomic tracker is not yet
-specified and is a free choice, because a full tracker only refuses.
+pending request its own copy of the data. The depth of the atomic tracker (16 in the RTL) is
+a free choice, because a full tracker only holds the input until an atomic response
+arrives.
+
+Comparison with the RTL
+-----------------------
+
+We read the L1D RTL (``sct_l1d``, ``sct_l1d_miss``, ``sct_l1d_write``, ``sct_l1d_atom``), the
+fence queue, atomic slots and refusal path of the LSU (``sct_lsu``, ``sct_lsu_retire``,
+``sct_lsu_atom``) and the replay queue and memory holds of the scheduler (``sct_sched``,
+``sct_sched_replay``), and compared each rule of the models with them. The LSU input was
+being changed at the same time, so the LSU rows describe it as it stood before that change.
+Where the two differed, the model was changed to the RTL and run again, and both models pass
+with the RTL's rules. No rule of the RTL made a model fail, so no fault was found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule (switch)
+     - Where the RTL does it
+     - Result
+   * - Decide sees the tables as the previous cycle left them (``FORWARD_TO_DECIDE``)
+     - ``sct_l1d`` decides in the cycle of the compare (``hit``, ``miss_line_busy``,
+       ``miss_ok``), from the registered ``valid_q``, ``tag_q``, ``state_q``, ``mline_q``,
+       ``mq_valid_q`` and ``prt_valid_q``
+     - Agree. The RTL has no separate tag stage, so no stale compare can arise.
+   * - A merge in the cycle its MSHR frees takes that fill (``MERGE_ON_FREE``)
+     - ``sct_l1d_miss``: ``fe_done`` is held low by ``new_merge`` on ``fe_mshr_q``, and the
+       new entry is answered from ``fill_line`` through ``ans_match``
+     - Agree. The RTL keeps the MSHR a cycle longer instead of handing the request to the fill.
+   * - A merge into a queued miss in the cycle it moves follows it
+     - ``sct_l1d_miss``: ``miss_ok_o`` is low on ``mq_match``, so the load is refused with
+       ``WAIT_MSHR``
+     - Differed. The models now refuse such a load, and the switch is gone.
+   * - The queue head takes any free MSHR before a new miss (``QUEUE_FIRST``)
+     - ``sct_l1d_miss``: ``mq_pop`` on any free MSHR, ``new_alloc`` only when the queue is
+       empty, one ``free_idx``
+     - Agree.
+   * - An AR hold count leaves out writes answered in its cycle (``HOLD_SKIPS_ACKED``), and a
+       refill's AR waits for writes and atomics to its line (``HOLD_AR_FOR_WRITES``,
+       ``HOLD_AR_FOR_ATOMICS``)
+     - ``sct_l1d_miss``: ``hold_wr_q`` and ``hold_at_q`` are set from ``lookup_hit_o`` of
+       ``sct_l1d_write`` and ``sct_l1d_atom`` on ``hold_line_o``, and clear when
+       ``wr_done_count_i`` and ``at_done_count_i`` reach the targets taken at allocation
+     - Agree. The RTL compares running counts, so an answer in the allocation cycle cannot be
+       counted twice. It also waits for older writes and atomics to other lines, which only
+       delays the AR.
+   * - A refusal arriving with a free of its resource is woken (``ARRIVAL_SEES_WAKE``)
+     - ``sct_lsu``: ``refuse_seq`` from ``wake_sum_q``; ``sct_sched_replay``:
+       ``arrive_woken``
+     - Agree. ``wake_count`` is registered one cycle after the free, for both sums alike.
+   * - A free wakes every order waiter (``ORDER_WAKES_ALL``)
+     - ``sct_l1d``: ``wake_count[WAIT_ORDER]`` is the number of warps when ``mshr_freed``
+     - Agree.
+   * - MSHR waiters are woken per freed entry
+     - ``sct_l1d``: ``wake_count[WAIT_MSHR]`` is ``prt_freed`` plus ``mq_popped``
+     - Differed. The models counted MSHR frees and pending requests. They now count pending
+       requests and dequeues.
+   * - A full atomic tracker
+     - ``sct_l1d``: ``req_ready`` is ``!aq_full`` for an atomic, so the request is held
+     - Differed. The models refused with ``WAIT_PORT``. They now hold the request and block
+       the L1D input.
+   * - A store or atomic to a line with an MSHR or queued miss is refused
+       (``REFUSE_STORE_ON_MISS``, ``REFUSE_ATOMIC_ON_MISS``)
+     - ``sct_l1d``: ``miss_line_busy`` from ``line_busy_o`` (``mshr_match`` or ``mq_match``)
+       gives ``WAIT_ORDER``
+     - Agree.
+   * - Stores and atomics evict their line (``EVICT_ON_WRITE``)
+     - ``sct_l1d``: ``evict`` on ``wt_alloc`` or ``aq_alloc`` clears ``way_hit``
+     - Agree.
+   * - Line valid bits in one cycle
+     - ``sct_l1d`` TAG STATE: eviction, then install, then ``fence_stale``
+     - Differed. The pipeline model took the invalidation first. It now takes it last.
+   * - Fences (``FENCE_WAITS_MISSES``, ``FENCE_DONE_AFTER_FREE``)
+     - ``sct_lsu_retire``: fence queue ``fq_*`` of four entries, ``fence_valid``;
+       ``sct_lsu_atom``: ``want_fence`` and ``aq_state_q``; ``sct_l1d``: ``fence_state_q``,
+       ``fence_wr_q``, ``fence_at_q``, ``fence_ready_wait``; ``sct_l1d_miss``:
+       ``fence_wait_q``, ``mq_fence_q``, cleared at ``fe_done``
+     - Differed. The models ran one fence per warp at once and waited for misses only. They
+       now queue fences in order, run one at a time, and wait for writes and atomics too.
+   * - Scheduler holds on memory instructions
+     - ``sct_sched``: ``mem_ok`` from ``atomics_q``, ``loads_q``, ``stores_q``,
+       ``mem_pending_q`` and ``rq_pending``
+     - Differed. The models held an atomic behind an aq atomic of its warp. The hold is gone.
+
+The RTL also has stalls that the models leave out, because they only delay a request and free
+themselves: a store waiting for room in the write data buffer (``wt_room``), a hit waiting
+for room in the load output queue (``read_ok``) and the LSU input waiting for its load table,
+line tags, atomic slots, fence queue or shared memory. MSHRs still open at an invalidation
+are marked stale in the RTL (``stale_q``). They install nothing and take no merges, and a
+later miss to the same line takes a second MSHR. The models have no stale MSHRs, so they
+check a weaker cache than the RTL. In the RTL the ownership rule (one MSHR or queued miss per
+line) applies to the MSHRs that are not stale.
 
 Counterexamples and their tests
 -------------------------------
@@ -339,12 +426,14 @@ C. DR-09, with the FENCE not waiting for misses.
    Test: as in the design review, the harness writes L between the AR of a refill of L and
    the FENCE. Read latency 128 cycles.
 
-D. An atomic issued behind an aq atomic of its warp would need a second fence in the L1D.
-   The model stopped on this with an assertion, and the scheduler hold above was added.
+D. An atomic issued behind an aq atomic of its warp needs a second fence. The first model
+   stopped on this with an assertion, with room for one fence per warp. The RTL queues both
+   fences in the LSU's fence queue instead, and the models now do the same and pass.
 
-   Test: a lock acquired with ``amoswap.w.aq`` followed at once by ``amoadd.w`` on a
+   Test: a lock acquired with ``amoswap.w.aq`` followed at once by ``amoadd.w.aq`` on a
    counter in another line and a load of data guarded by the lock. The harness writes the
-   data behind the core just before it answers the ``amoswap``. The load must see it.
+   data behind the core just before it answers the ``amoswap``. The load must see it, and
+   must wait for both fences.
 
 E. Without forwarding to the decide stage, two loads of one line in consecutive cycles both
    miss.
@@ -377,8 +466,11 @@ G. A merge in the cycle its queued miss moves is left behind.
    3. The move relinks the requests it saw at the start of the cycle, so the new one is never
       answered.
 
+   The RTL refuses a load whose line has a queued miss, so this case cannot arise there, and
+   the models now refuse it too. The refused load is woken by the dequeue.
+
    Test: a gather kernel that keeps every MSHR busy and the miss queue non-empty, with two
-   warps loading lines that are queued. Latency sweep.
+   warps loading lines that are queued. Latency sweep. The CTA must complete.
 
 H. The queue head and a new miss take one MSHR.
 
@@ -436,5 +528,12 @@ What the models leave out
   are not modelled.
 - Deadlock is checked, but starvation is not, so a waiter that could be passed over forever
   by others is not reported.
+- Stale MSHRs are not modelled (see the comparison above), nor are the stalls that only delay
+  a request.
+- At most four fences exist at once at these sizes, so the fence queue never fills, and the
+  stall of a FENCE or an aq fence on a full queue is not reached.
+- The default pipeline configuration has two lines, against three in the message model, so
+  ``make model`` leaves a miss to a third line while an MSHR and the queue hold two others
+  (trace H) to the three-line run.
 - The sizes are the ones in the table. Larger tables and more threads were not run, because
   their state spaces do not finish in five minutes.

@@ -1,6 +1,6 @@
 const
   WARPS: 2;       -- one thread each, one partition
-  LINES: 3;       -- one word each
+  LINES: 2;       -- one word each
   MSHRS: 1;
   QUEUE: 1;       -- miss queue
   PRT: 3;         -- pending-request table
@@ -8,16 +8,17 @@ const
   ATOMQ: 1;       -- atomics between request and response
   OPS: 2;         -- memory instructions per warp
   TOTAL: WARPS * OPS; -- memory instructions of all warps
+  FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
   MAXV: WARPS * OPS + EXTERNAL;
   HOLDS: WTRACK + ATOMQ;
 
   -- SAME-CYCLE RULES
-  -- Every switch is true in the design. Turning one off removes that rule, and the checker
-  -- must then fail.
+  -- Every switch is true in the design. Turning one off removes that rule. QUEUE_FIRST needs
+  -- three lines to fail, and FENCE_DONE_AFTER_FREE no longer fails, because the invalidation
+  -- also removes a line installed in its cycle.
   FORWARD_TO_DECIDE: true;     -- decide sees the tables as the previous cycle left them
   MERGE_ON_FREE: true;         -- a merge in the cycle its MSHR frees takes that fill
-  MERGE_ON_MOVE: true;         -- a merge in the cycle its queued miss moves follows it
   QUEUE_FIRST: true;           -- the queue head takes any free MSHR before a new miss does
   HOLD_SKIPS_ACKED: true;      -- an AR hold count leaves out writes answered in its cycle
   ARRIVAL_SEES_WAKE: true;     -- a refusal arriving with a free of its resource is woken
@@ -35,6 +36,7 @@ type
   atomq_t: 0..ATOMQ-1;
   op_t: 0..OPS-1;
   count_t: 0..OPS;
+  fq_t: 0..FENCEQ-1;
   ver_t: 0..MAXV;
   hold_t: 0..HOLDS;
 
@@ -59,8 +61,6 @@ type
     next: count_t;
     mem: mem_state_t;        -- the instruction at next, between issue and acceptance
     res: res_t;
-    fence: boolean;          -- FENCE or aq tail waiting in the L1D
-    fence_op: op_t;
     floor: array[line_t] of ver_t;
     wpend: array[line_t] of count_t;
     ops: array[op_t] of op_rec;
@@ -96,13 +96,13 @@ type
     line: line_t;
     hold: hold_t;            -- writes and atomics to the line still unanswered
     ar_sent: boolean;
-    fence_wait: array[warp_t] of boolean;
+    fence_wait: boolean;     -- present when the running fence started
   end;
 
   queue_rec: record
     valid: boolean;
     line: line_t;
-    fence_wait: array[warp_t] of boolean;
+    fence_wait: boolean;
   end;
 
   prt_rec: record
@@ -122,6 +122,7 @@ type
     op: op_t;
     line: line_t;
     done: boolean;
+    fence_wait: boolean;
   end;
 
   atomq_rec: record
@@ -132,6 +133,13 @@ type
     aq: boolean;
     done: boolean;
     ver: ver_t;              -- version it wrote
+    fence_wait: boolean;
+  end;
+
+  -- a FENCE instruction or the fence of an aq atomic
+  fq_rec: record
+    warp: warp_t;
+    op: op_t;
   end;
 
   cache_tab: array[line_t] of line_rec;
@@ -174,6 +182,12 @@ var
   atomq: atomq_tab;
   rspcount: 0..ATOMQ;
   last_free: last_free_rec;
+
+  -- FENCES
+  -- The LSU queues fences in order and the L1D runs one at a time.
+  fq: array[fq_t] of fq_rec;
+  fq_count: 0..FENCEQ;
+  fence_busy: boolean;                   -- the queue head has started in the L1D
 
   -- AXI READ CHANNELS AND MEMORY
   ar: array[mshr_t] of ar_rec;
@@ -246,7 +260,7 @@ function all_done(): boolean;
 begin
   return issued_total() = TOTAL
        & (forall w: warp_t do
-            warp[w].mem = MI_IDLE & !warp[w].fence
+            warp[w].mem = MI_IDLE
             & report[w].kind = RP_NONE
             & forall i: op_t do warp[w].ops[i].st = OP_DONE | warp[w].ops[i].st = OP_NONE end
           end)
@@ -255,7 +269,8 @@ begin
        & (forall q: queue_t do !queue[q].valid end)
        & (forall p: prt_t do !prt[p].valid end)
        & (forall t: wtrack_t do !wtrack[t].valid end)
-       & (forall a: atomq_t do !atomq[a].valid end);
+       & (forall a: atomq_t do !atomq[a].valid end)
+       & fq_count = 0;
 end;
 
 -- Line compares against the tables as they stood at the start of a cycle.
@@ -424,6 +439,7 @@ begin
   undefine wtrack[WTRACK - 1].op;
   undefine wtrack[WTRACK - 1].line;
   undefine wtrack[WTRACK - 1].done;
+  undefine wtrack[WTRACK - 1].fence_wait;
 end;
 
 procedure pop_atomq();
@@ -438,6 +454,7 @@ begin
   undefine atomq[ATOMQ - 1].aq;
   undefine atomq[ATOMQ - 1].done;
   undefine atomq[ATOMQ - 1].ver;
+  undefine atomq[ATOMQ - 1].fence_wait;
 end;
 
 procedure pop_queue();
@@ -450,20 +467,24 @@ begin
   undefine queue[QUEUE - 1].fence_wait;
 end;
 
--- Waits on every MSHR and queued miss present when the cycle ends.
-procedure start_fence(w: warp_t; i: op_t);
+procedure queue_fence(w: warp_t; i: op_t);
 begin
-  assert !warp[w].fence "second fence of one warp";
-  cover "fence waits for a miss"
-    (exists m: mshr_t do mshr[m].valid end) | (exists q: queue_t do queue[q].valid end);
-  warp[w].fence := true;
-  warp[w].fence_op := i;
-  for m: mshr_t do
-    if mshr[m].valid then mshr[m].fence_wait[w] := true; end;
+  assert fq_count < FENCEQ "fence queue overflow";
+  cover "fence queued behind another" fq_count > 0;
+  cover "two fences of one warp queued" exists f: fq_t do f < fq_count & fq[f].warp = w end;
+  fq[fq_count].warp := w;
+  fq[fq_count].op := i;
+  fq_count := fq_count + 1;
+end;
+
+procedure pop_fence();
+begin
+  for f: fq_t do
+    if f < FENCEQ - 1 then fq[f] := fq[f + 1]; end;
   end;
-  for q: queue_t do
-    if queue[q].valid then queue[q].fence_wait[w] := true; end;
-  end;
+  undefine fq[FENCEQ - 1].warp;
+  undefine fq[FENCEQ - 1].op;
+  fq_count := fq_count - 1;
 end;
 
 -- START
@@ -473,8 +494,6 @@ begin
     warp[w].next := 0;
     warp[w].mem := MI_IDLE;
     undefine warp[w].res;
-    warp[w].fence := false;
-    undefine warp[w].fence_op;
     for l: line_t do
       warp[w].floor[l] := 0;
       warp[w].wpend[l] := 0;
@@ -527,6 +546,7 @@ begin
     undefine wtrack[t].op;
     undefine wtrack[t].line;
     undefine wtrack[t].done;
+    undefine wtrack[t].fence_wait;
   end;
   bcount := 0;
   for a: atomq_t do
@@ -537,8 +557,15 @@ begin
     undefine atomq[a].aq;
     undefine atomq[a].done;
     undefine atomq[a].ver;
+    undefine atomq[a].fence_wait;
   end;
   rspcount := 0;
+  for f: fq_t do
+    undefine fq[f].warp;
+    undefine fq[f].op;
+  end;
+  fq_count := 0;
+  fence_busy := false;
   last_free.valid := false;
   undefine last_free.mshr;
   external_left := EXTERNAL;
@@ -549,10 +576,11 @@ end;
 -- Issue and replay put the request into the LSU, which hands it to the tag stage in a later
 -- cycle of the clock rule's choosing.
 ruleset w: warp_t; k: kind_t; l: line_t do
+  -- An atomic may issue behind an aq atomic of its warp, whose fence is then queued.
   rule "issue"
     warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE)
     & ((k = LD | k = ST) -> !in_flight(w, AMO) & !in_flight(w, AMO_AQ))
-    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD) & !in_flight(w, AMO_AQ))
+    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD))
     & issued_total() < TOTAL
   ==>
   begin
@@ -597,7 +625,8 @@ var old_wtrack: wtrack_tab;
 var old_atomq: atomq_tab;
 var old_decide: decide_rec;
 var old_report: array[warp_t] of report_rec;
-var old_fence: array[warp_t] of boolean;
+var old_fence_busy: boolean;
+var old_fq_count: 0..FENCEQ;
 var old_last_free: last_free_rec;
 var wake: array[res_t] of 0..PRT + 2;
 var fill_line: line_t;
@@ -615,6 +644,14 @@ var evict_line: line_t;
 var fence_warp: warp_t;
 var fence_op: op_t;
 var fence_now: boolean;
+var fence_start: boolean;
+var held: boolean;
+var queued_now: boolean;
+var queue_at: queue_t;
+var wt_new: boolean;
+var wt_at: wtrack_t;
+var at_new: boolean;
+var at_at: atomq_t;
 var dw: warp_t;
 var i: op_t;
 var k: kind_t;
@@ -636,8 +673,9 @@ begin
   old_decide := decide;
   old_report := report;
   old_last_free := last_free;
+  old_fence_busy := fence_busy;
+  old_fq_count := fq_count;
   for u: warp_t do
-    old_fence[u] := warp[u].fence;
     report[u].kind := RP_NONE;
     undefine report[u].res;
     undefine report[u].stale;
@@ -647,6 +685,11 @@ begin
   invalidate := false;
   evict := false;
   fence_now := false;
+  fence_start := false;
+  held := false;
+  queued_now := false;
+  wt_new := false;
+  at_new := false;
   last_free.valid := false;
   undefine last_free.mshr;
 
@@ -670,7 +713,6 @@ begin
     clear_mshr(m);
     last_free.valid := true;
     last_free.mshr := m;
-    wake[RES_MSHR] := wake[RES_MSHR] + 1;
     wake[RES_ORDER] := wake[RES_ORDER] + 1;
   end;
 
@@ -780,22 +822,32 @@ begin
         end;
       end;
       pop_queue();
+      wake[RES_MSHR] := wake[RES_MSHR] + 1;
     end;
   end;
 
-  -- FENCE COMPLETION
-  for u: warp_t do
-    if old_fence[u]
-       & (forall x: mshr_t do
-            !(old_mshr[x].valid & old_mshr[x].fence_wait[u])
-            | (!FENCE_DONE_AFTER_FREE & beat & x = m)
-          end)
-       & (forall q: queue_t do !(old_queue[q].valid & old_queue[q].fence_wait[u]) end) then
-      invalidate := true;
-      retire(u, warp[u].fence_op);
-      warp[u].fence := false;
-      undefine warp[u].fence_op;
-    end;
+  -- FENCE
+  -- The running fence completes once every entry it waits for freed in an earlier cycle. The
+  -- next one starts at the earliest in the cycle after.
+  if old_fence_busy
+     & (forall x: mshr_t do
+          !(old_mshr[x].valid & old_mshr[x].fence_wait)
+          | (!FENCE_DONE_AFTER_FREE & beat & x = m)
+        end)
+     & (forall q: queue_t do !(old_queue[q].valid & old_queue[q].fence_wait) end)
+     & (forall t: wtrack_t do !(old_wtrack[t].valid & old_wtrack[t].fence_wait) end)
+     & (forall a: atomq_t do !(old_atomq[a].valid & old_atomq[a].fence_wait) end) then
+    invalidate := true;
+    retire(fq[0].warp, fq[0].op);
+    pop_fence();
+    fence_busy := false;
+  elsif !old_fence_busy & old_fq_count > 0 then
+    cover "fence waits for a miss"
+      (exists x: mshr_t do old_mshr[x].valid end) | (exists q: queue_t do old_queue[q].valid end);
+    cover "aq fence waits for an atomic of its warp"
+      exists a: atomq_t do old_atomq[a].valid & old_atomq[a].warp = fq[0].warp end;
+    fence_start := true;
+    fence_busy := true;
   end;
 
   -- DECIDE STAGE
@@ -823,23 +875,21 @@ begin
         assert old_cache[l].valid "hit on a line that is no longer installed";
         snapshot(dw, i);
         capture(dw, i, old_cache[l].data);
-      elsif found.mshr_hit | found.queued then
+      elsif found.queued then
+        cover "load refused in the cycle its queued miss moves" moved & move_line = l;
+        outcome.kind := RP_REFUSE;
+        outcome.res := RES_MSHR;
+      elsif found.mshr_hit then
         if exists p: prt_t do !old_prt[p].valid end then
           snapshot(dw, i);
           add_prt(dw, i, l, at);
-          if found.mshr_hit then
-            if MERGE_ON_FREE & beat & found.mshr = m then
-              cover "merge in the cycle its MSHR frees" true;
-              prt[at].filled := true;
-              prt[at].data := fill_data;
-            else
-              prt[at].linked := true;
-              prt[at].mshr := found.mshr;
-            end;
-          elsif MERGE_ON_MOVE & moved & move_line = l then
-            cover "merge in the cycle its queued miss moves" true;
+          if MERGE_ON_FREE & beat & found.mshr = m then
+            cover "merge in the cycle its MSHR frees" true;
+            prt[at].filled := true;
+            prt[at].data := fill_data;
+          else
             prt[at].linked := true;
-            prt[at].mshr := move_to;
+            prt[at].mshr := found.mshr;
           end;
         else
           outcome.kind := RP_REFUSE;
@@ -873,7 +923,7 @@ begin
           mshr[target].line := l;
           mshr[target].hold := holds;
           mshr[target].ar_sent := false;
-          for u: warp_t do mshr[target].fence_wait[u] := false; end;
+          mshr[target].fence_wait := false;
           snapshot(dw, i);
           add_prt(dw, i, l, at);
           prt[at].linked := true;
@@ -884,7 +934,9 @@ begin
             if !placed & !queue[q].valid then
               queue[q].valid := true;
               queue[q].line := l;
-              for u: warp_t do queue[q].fence_wait[u] := false; end;
+              queue[q].fence_wait := false;
+              queued_now := true;
+              queue_at := q;
               placed := true;
             end;
           end;
@@ -915,6 +967,9 @@ begin
             wtrack[t].op := i;
             wtrack[t].line := l;
             wtrack[t].done := false;
+            wtrack[t].fence_wait := false;
+            wt_new := true;
+            wt_at := t;
             placed := true;
           end;
         end;
@@ -926,8 +981,9 @@ begin
         outcome.kind := RP_REFUSE;
         outcome.res := RES_ORDER;
       elsif old_atomq[ATOMQ - 1].valid then
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_PORT;
+        -- A full atomic queue holds the request in the decide stage, and the tag stage with it.
+        cover "atomic held for the atomic queue" true;
+        held := true;
       else
         evict := true;
         evict_line := l;
@@ -940,6 +996,9 @@ begin
             atomq[a].line := l;
             atomq[a].aq := (k = AMO_AQ);
             atomq[a].done := false;
+            atomq[a].fence_wait := false;
+            at_new := true;
+            at_at := a;
             placed := true;
           end;
         end;
@@ -953,44 +1012,68 @@ begin
       raise_floor(dw);
     end;
 
-    if outcome.kind = RP_ACCEPT then
+    if held then
+      undefine outcome;
+    elsif outcome.kind = RP_ACCEPT then
       warp[dw].ops[i].st := OP_ACCEPTED;
       if k = LD & found.hit then
         retire(dw, i);
       end;
+      report[dw] := outcome;
     else
       -- refuse_seq is the wake sum before this cycle, so this cycle's frees make it stale
       outcome.stale := wake[outcome.res] > 0;
+      report[dw] := outcome;
     end;
-    report[dw] := outcome;
   end;
 
   -- LINE VALID BITS
-  -- A fence's invalidation, then this cycle's install, then a store's eviction.
-  if invalidate then
-    for x: line_t do
-      cache[x].valid := false;
-      undefine cache[x].data;
-    end;
+  -- A store's eviction, then this cycle's install, then a fence's invalidation.
+  if evict then
+    cache[evict_line].valid := false;
+    undefine cache[evict_line].data;
   end;
   if beat then
     cache[fill_line].valid := true;
     cache[fill_line].data := fill_data;
   end;
-  if evict then
-    cache[evict_line].valid := false;
-    undefine cache[evict_line].data;
+  if invalidate then
+    cover "install in the cycle of an invalidation" beat;
+    for x: line_t do
+      cache[x].valid := false;
+      undefine cache[x].data;
+    end;
   end;
 
-  if old_decide.valid & k = FENCE then
-    start_fence(dw, i);
+  -- A starting fence waits for the MSHRs open at the end of its cycle, the queued misses that
+  -- were there at its start, and the writes and atomics accepted before it.
+  if fence_start then
+    for x: mshr_t do
+      if mshr[x].valid then mshr[x].fence_wait := true; end;
+    end;
+    for q: queue_t do
+      if queue[q].valid & !(queued_now & q = queue_at) then queue[q].fence_wait := true; end;
+    end;
+    for t: wtrack_t do
+      if wtrack[t].valid & !(wt_new & t = wt_at) then wtrack[t].fence_wait := true; end;
+    end;
+    for a: atomq_t do
+      if atomq[a].valid & !(at_new & a = at_at) then atomq[a].fence_wait := true; end;
+    end;
+  end;
+
+  -- A FENCE goes into the fence queue ahead of an aq fence of the same cycle.
+  if old_decide.valid & !held & k = FENCE then
+    queue_fence(dw, i);
   end;
   if fence_now then
-    start_fence(fence_warp, fence_op);
+    queue_fence(fence_warp, fence_op);
   end;
 
   -- TAG STAGE
-  if enter then
+  if held then
+    decide := old_decide;
+  elsif enter then
     decide.valid := true;
     decide.warp := w;
     if FORWARD_TO_DECIDE | warp[w].ops[warp[w].next].kind = FENCE then

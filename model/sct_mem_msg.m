@@ -8,6 +8,7 @@ const
   ATOMQ: 1;       -- atomics between request and response
   OPS: 2;         -- memory instructions per warp
   TOTAL: WARPS * OPS; -- memory instructions of all warps
+  FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
   MAXV: WARPS * OPS + EXTERNAL;
 
@@ -19,7 +20,7 @@ const
   REFUSE_STORE_ON_MISS: true;   -- a store to a line with an MSHR or queued miss is refused
   REFUSE_ATOMIC_ON_MISS: true;  -- so is an atomic
   EVICT_ON_WRITE: true;         -- stores and atomics evict their line
-  FENCE_WAITS_MISSES: true;     -- FENCE waits for the misses present when it arrives
+  FENCE_WAITS_MISSES: true;     -- a fence waits for the misses present when it starts
   ORDER_WAKES_ALL: true;        -- a free wakes every order waiter, not only the oldest
   FENCE_FLOOR_AT_ARRIVAL: true; -- loads after a FENCE see memory as at its arrival, not its end
 
@@ -34,12 +35,13 @@ type
   atomq_t: 0..ATOMQ-1;
   op_t: 0..OPS-1;
   count_t: 0..OPS;
+  fq_t: 0..FENCEQ-1;
   ver_t: 0..MAXV;
 
   kind_t: enum { LD, ST, AMO, AMO_AQ, FENCE };
   res_t: enum { RES_MSHR, RES_WTRACK, RES_ORDER, RES_PORT };
   op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE };
-  mem_state_t: enum { MI_IDLE, MI_SENT, MI_WAIT, MI_WOKEN };
+  mem_state_t: enum { MI_IDLE, MI_SENT, MI_WAIT, MI_WOKEN, MI_HELD };
   evt_kind_t: enum { EV_NONE, EV_REFUSE };
 
   -- ops[i] is the warp's i-th memory instruction; floor, pend, ceil and got are the checker's
@@ -58,8 +60,6 @@ type
     mem: mem_state_t;        -- the instruction at next, between issue and acceptance
     res: res_t;
     early: boolean;          -- replaying after a wake at the refusal's arrival
-    fence: boolean;          -- FENCE or aq tail waiting in the L1D
-    fence_op: op_t;
     floor: array[line_t] of ver_t;
     wpend: array[line_t] of count_t;
     ops: array[op_t] of op_rec;
@@ -80,13 +80,13 @@ type
     valid: boolean;
     line: line_t;
     ar_sent: boolean;
-    fence_wait: array[warp_t] of boolean;
+    fence_wait: boolean;     -- present when the running fence started
   end;
 
   queue_rec: record
     valid: boolean;
     line: line_t;
-    fence_wait: array[warp_t] of boolean;
+    fence_wait: boolean;
   end;
 
   prt_rec: record
@@ -104,6 +104,7 @@ type
     op: op_t;
     line: line_t;
     done: boolean;           -- written by the L2, B on its way
+    fence_wait: boolean;
   end;
 
   atomq_rec: record
@@ -113,7 +114,14 @@ type
     line: line_t;
     aq: boolean;
     done: boolean;
-    ver: ver_t;              -- version it wrote           -- performed by the L2, response on its way
+    ver: ver_t;              -- version it wrote, once performed by the L2
+    fence_wait: boolean;
+  end;
+
+  -- a FENCE instruction or the fence of an aq atomic
+  fq_rec: record
+    warp: warp_t;
+    op: op_t;
   end;
 
   ar_rec: record
@@ -142,6 +150,14 @@ var
   bcount: 0..WTRACK;
   atomq: array[atomq_t] of atomq_rec;
   rspcount: 0..ATOMQ;
+  held: boolean;                      -- an atomic waits at the L1D input for the atomic queue
+  held_warp: warp_t;
+
+  -- FENCES
+  -- The LSU queues fences in order and the L1D runs one at a time.
+  fq: array[fq_t] of fq_rec;
+  fq_count: 0..FENCEQ;
+  fence_busy: boolean;                -- the queue head has started in the L1D
 
   -- AXI READ CHANNELS AND MEMORY
   ar: array[mshr_t] of ar_rec;
@@ -230,7 +246,7 @@ function all_done(): boolean;
 begin
   return issued_total() = TOTAL
        & (forall w: warp_t do
-            warp[w].mem = MI_IDLE & !warp[w].fence
+            warp[w].mem = MI_IDLE
             & evt[w].kind = EV_NONE
             & forall i: op_t do warp[w].ops[i].st = OP_DONE | warp[w].ops[i].st = OP_NONE end
           end)
@@ -238,7 +254,8 @@ begin
        & (forall q: queue_t do !queue[q].valid end)
        & (forall p: prt_t do !prt[p].valid end)
        & (forall t: wtrack_t do !wtrack[t].valid end)
-       & (forall a: atomq_t do !atomq[a].valid end);
+       & (forall a: atomq_t do !atomq[a].valid end)
+       & fq_count = 0 & !held;
 end;
 
 -- WAKE-UP
@@ -368,20 +385,14 @@ begin
   end;
 end;
 
-procedure start_fence(w: warp_t; i: op_t);
+procedure queue_fence(w: warp_t; i: op_t);
 begin
-  cover "fence waits for a miss"
-    (exists m: mshr_t do mshr[m].valid end) | (exists q: queue_t do queue[q].valid end);
-  warp[w].fence := true;
-  warp[w].fence_op := i;
-  if FENCE_WAITS_MISSES then
-    for m: mshr_t do
-      if mshr[m].valid then mshr[m].fence_wait[w] := true; end;
-    end;
-    for q: queue_t do
-      if queue[q].valid then queue[q].fence_wait[w] := true; end;
-    end;
-  end;
+  assert fq_count < FENCEQ "fence queue overflow";
+  cover "fence queued behind another" fq_count > 0;
+  cover "two fences of one warp queued" exists f: fq_t do f < fq_count & fq[f].warp = w end;
+  fq[fq_count].warp := w;
+  fq[fq_count].op := i;
+  fq_count := fq_count + 1;
 end;
 
 -- L1D TABLES
@@ -455,8 +466,6 @@ begin
     warp[w].mem := MI_IDLE;
     undefine warp[w].res;
     warp[w].early := false;
-    warp[w].fence := false;
-    undefine warp[w].fence_op;
     for l: line_t do
       warp[w].floor[l] := 0;
       warp[w].wpend[l] := 0;
@@ -514,6 +523,7 @@ begin
     undefine wtrack[t].op;
     undefine wtrack[t].line;
     undefine wtrack[t].done;
+    undefine wtrack[t].fence_wait;
   end;
   bcount := 0;
   for a: atomq_t do
@@ -524,8 +534,17 @@ begin
     undefine atomq[a].aq;
     undefine atomq[a].done;
     undefine atomq[a].ver;
+    undefine atomq[a].fence_wait;
   end;
   rspcount := 0;
+  held := false;
+  undefine held_warp;
+  for f: fq_t do
+    undefine fq[f].warp;
+    undefine fq[f].op;
+  end;
+  fq_count := 0;
+  fence_busy := false;
   external_left := EXTERNAL;
   undefine ended;
 end;
@@ -550,7 +569,10 @@ begin
       snapshot(w, i);
       capture(w, i, cache[l].data);
       accept(w, true);
-    elsif (line_has_mshr(l) | line_queued(l)) then
+    elsif line_queued(l) then
+      cover "load refused behind a queued miss of its line" true;
+      refuse(w, RES_MSHR);
+    elsif line_has_mshr(l) then
       if prt_free() then
         snapshot(w, i);
         add_prt(w, i, l);
@@ -568,7 +590,7 @@ begin
           mshr[m].valid := true;
           mshr[m].line := l;
           mshr[m].ar_sent := false;
-          for v: warp_t do mshr[m].fence_wait[v] := false; end;
+          mshr[m].fence_wait := false;
           placed := true;
         end;
       end;
@@ -576,7 +598,7 @@ begin
         if !placed & !queue[q].valid then
           queue[q].valid := true;
           queue[q].line := l;
-          for v: warp_t do queue[q].fence_wait[v] := false; end;
+          queue[q].fence_wait := false;
           placed := true;
         end;
       end;
@@ -612,6 +634,7 @@ begin
           wtrack[t].op := i;
           wtrack[t].line := l;
           wtrack[t].done := false;
+          wtrack[t].fence_wait := false;
           placed := true;
         end;
       end;
@@ -625,8 +648,10 @@ begin
       cover "atomic refused behind a miss" true;
       refuse(w, RES_ORDER);
     elsif atomq[ATOMQ - 1].valid then
-      cover "atomic refused for the port" true;
-      refuse(w, RES_PORT);
+      cover "atomic held for the atomic queue" true;
+      warp[w].mem := MI_HELD;
+      held := true;
+      held_warp := w;
     else
       if EVICT_ON_WRITE then
         cache[l].valid := false;
@@ -641,6 +666,7 @@ begin
           atomq[a].line := l;
           atomq[a].aq := (k = AMO_AQ);
           atomq[a].done := false;
+          atomq[a].fence_wait := false;
           placed := true;
         end;
       end;
@@ -652,21 +678,21 @@ begin
   case FENCE:
     assert !in_flight(w, ST) & !in_flight(w, AMO) & !in_flight(w, AMO_AQ)
       "FENCE reached the L1D with writes of its warp in flight";
-    assert !warp[w].fence "second fence of one warp";
     if FENCE_FLOOR_AT_ARRIVAL then
       raise_floor(w);
     end;
-    start_fence(w, i);
+    queue_fence(w, i);
     accept(w, false);
   end;
 end;
 
 -- SCHEDULER
 ruleset w: warp_t; k: kind_t; l: line_t do
+  -- An atomic may issue behind an aq atomic of its warp, whose fence is then queued.
   rule "issue"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE)
+    warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE) & !held
     & ((k = LD | k = ST) -> !in_flight(w, AMO) & !in_flight(w, AMO_AQ))
-    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD) & !in_flight(w, AMO_AQ))
+    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD))
     & issued_total() < TOTAL
   ==>
   begin
@@ -681,7 +707,8 @@ end;
 
 ruleset w: warp_t do
   rule "issue FENCE"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & !any_in_flight(w) & issued_total() < TOTAL
+    warp[w].mem = MI_IDLE & warp[w].next < OPS & !any_in_flight(w) & !held
+    & issued_total() < TOTAL
   ==>
   begin
     warp[w].ops[warp[w].next].st := OP_ISSUED;
@@ -709,11 +736,23 @@ ruleset w: warp_t do
   end;
 
   rule "replay"
-    warp[w].mem = MI_WOKEN
+    warp[w].mem = MI_WOKEN & !held
   ==>
   begin
     l1d_request(w);
   end;
+end;
+
+-- The held atomic blocks the L1D input for every warp until the atomic queue has room.
+rule "held atomic retried"
+  held & !atomq[ATOMQ - 1].valid
+==>
+var w: warp_t;
+begin
+  w := held_warp;
+  held := false;
+  undefine held_warp;
+  l1d_request(w);
 end;
 
 -- MISS PATH
@@ -768,8 +807,8 @@ ruleset m: mshr_t do
       mshr[m].ar_sent := false;
       mshr[m].fence_wait := queue[0].fence_wait;
       free_queue_head();
+      wake(RES_MSHR, 1);
     end;
-    wake(RES_MSHR, 1);
     if ORDER_WAKES_ALL then
       wake(RES_ORDER, WARPS);
     else
@@ -828,6 +867,7 @@ begin
   undefine wtrack[WTRACK - 1].op;
   undefine wtrack[WTRACK - 1].line;
   undefine wtrack[WTRACK - 1].done;
+  undefine wtrack[WTRACK - 1].fence_wait;
   wake(RES_WTRACK, 1);
 end;
 
@@ -876,12 +916,11 @@ begin
   undefine atomq[ATOMQ - 1].aq;
   undefine atomq[ATOMQ - 1].done;
   undefine atomq[ATOMQ - 1].ver;
+  undefine atomq[ATOMQ - 1].fence_wait;
 
   if aq then
-    cover "aq atomic waits for a miss" exists m: mshr_t do mshr[m].valid end;
-    assert !warp[w].fence "aq atomic while its warp has a fence";
     raise_floor(w);
-    start_fence(w, i);
+    queue_fence(w, i);
   else
     retire(w, i);
   end;
@@ -889,24 +928,56 @@ begin
 end;
 
 -- FENCE
-ruleset w: warp_t do
-  rule "fence completes"
-    warp[w].fence
-    & (forall m: mshr_t do !(mshr[m].valid & mshr[m].fence_wait[w]) end)
-    & (forall q: queue_t do !(queue[q].valid & queue[q].fence_wait[w]) end)
-  ==>
-  begin
-    for l: line_t do
-      cache[l].valid := false;
-      undefine cache[l].data;
+-- The head of the fence queue starts when the L1D has no fence running. It waits for every
+-- write and atomic accepted before it and for the MSHRs and queued misses present at its start.
+rule "fence starts"
+  fq_count > 0 & !fence_busy
+==>
+begin
+  cover "fence waits for a miss"
+    (exists m: mshr_t do mshr[m].valid end) | (exists q: queue_t do queue[q].valid end);
+  cover "aq fence waits for an atomic of its warp"
+    exists a: atomq_t do atomq[a].valid & atomq[a].warp = fq[0].warp end;
+  fence_busy := true;
+  if FENCE_WAITS_MISSES then
+    for m: mshr_t do
+      if mshr[m].valid then mshr[m].fence_wait := true; end;
     end;
-    if !FENCE_FLOOR_AT_ARRIVAL then
-      raise_floor(w);
+    for q: queue_t do
+      if queue[q].valid then queue[q].fence_wait := true; end;
     end;
-    retire(w, warp[w].fence_op);
-    warp[w].fence := false;
-    undefine warp[w].fence_op;
   end;
+  for t: wtrack_t do
+    if wtrack[t].valid then wtrack[t].fence_wait := true; end;
+  end;
+  for a: atomq_t do
+    if atomq[a].valid then atomq[a].fence_wait := true; end;
+  end;
+end;
+
+rule "fence completes"
+  fence_busy
+  & (forall m: mshr_t do !(mshr[m].valid & mshr[m].fence_wait) end)
+  & (forall q: queue_t do !(queue[q].valid & queue[q].fence_wait) end)
+  & (forall t: wtrack_t do !(wtrack[t].valid & wtrack[t].fence_wait) end)
+  & (forall a: atomq_t do !(atomq[a].valid & atomq[a].fence_wait) end)
+==>
+begin
+  for l: line_t do
+    cache[l].valid := false;
+    undefine cache[l].data;
+  end;
+  if !FENCE_FLOOR_AT_ARRIVAL then
+    raise_floor(fq[0].warp);
+  end;
+  retire(fq[0].warp, fq[0].op);
+  for f: fq_t do
+    if f < FENCEQ - 1 then fq[f] := fq[f + 1]; end;
+  end;
+  undefine fq[FENCEQ - 1].warp;
+  undefine fq[FENCEQ - 1].op;
+  fq_count := fq_count - 1;
+  fence_busy := false;
 end;
 
 -- ANOTHER CORE
