@@ -134,6 +134,13 @@ default configuration is the one in the files, and ``make model`` runs the two d
      - 1,614,953
      - 138 s
      - 164 MB
+   * - Message, two MSHRs
+     - 3
+     - 2, 1, 3
+     - 2 per warp
+     - 1,756,675
+     - 45 s
+     - 165 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
@@ -148,11 +155,20 @@ default configuration is the one in the files, and ``make model`` runs the two d
      - 2,008,674
      - 125 s
      - 180 MB
+   * - Pipeline, two MSHRs
+     - 3
+     - 2, 1, 4
+     - 2 per warp
+     - 2,111,648
+     - 182 s
+     - 205 MB
 
-All three pass, with every cover hit. The times were measured with two checker threads on an
+All pass, with every cover hit. The times were measured with two checker threads on an
 8-thread machine shared with other jobs (load average 14 to 30), so they vary between runs.
 The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
-so the default was cut to two lines and the three-line run is made by hand.
+so the default was cut to two lines and the three-line runs are made by hand. The two-MSHR
+configurations set ``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``,
+because with two lines and two MSHRs no miss is ever queued.
 Each run was made with these commands, from the repository root:
 
 .. code-block:: sh
@@ -163,13 +179,13 @@ Each run was made with these commands, from the repository root:
    cc -std=c11 -O2 -mcx16 -o build/model/sct_mem_msg build/model/sct_mem_msg.c -lpthread
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
-The pipeline model is run the same way, and ``make model JOBS=2`` gives the same runs. The
-verifier exits with 0 when it finds no error and every cover is hit.
+The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs.
+At the lower load it took 2 min 17 s in all (39 s and 51 s of checking). The verifier exits
+with 0 when it finds no error and every cover is hit.
 
-The earlier models, with one fence per warp and the other rules the comparison below
-replaced, also passed in larger configurations: two MSHRs in each model, and a deep message
-configuration with two lines, two pending requests and five instructions in all. Those
-configurations have not been run on the present models.
+The earlier models, with one fence per warp and the other rules that the comparison below
+replaced, also passed a deep message configuration with two lines, two pending requests and
+five instructions in all. It has not been run on the present models.
 
 Rules checked by removal
 ------------------------
