@@ -95,8 +95,9 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
   or an unwritten register). It moves a complete instruction into the staging register of its
   pipe when that is empty, strobes ``collected`` for the unit, and presents the instruction to the
-  pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. Pipes
-  apply ``imm`` and ``use_imm`` themselves.
+  pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The
+  LSU is the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm``
+  and ``use_imm`` themselves.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
@@ -108,6 +109,35 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - The collector reports each ``last`` writeback on ``sct_retire_if`` in the cycle its bank write
   is done (or at once when nothing is written). The scheduler frees the scoreboard entry, applies
   fflags and fcsr and updates its memory holds there.
+
+LSU input (``sct_lsu_in_if``)
+-----------------------------
+
+A coalesced copy moves one load and one store per 128-byte line, and the AXI read channel takes
+four cycles for that line. With two beats per instruction the LSU input alone would be busy for
+all four, so the LSU takes a whole warp register per transfer instead:
+
+- The collector's LSU staging register holds rs1 and rs2 of all 32 lanes and presents them in one
+  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay). It can be loaded
+  again in the cycle of the transfer, so a partition can send one memory instruction a cycle.
+  rs3 and fcsr are not sent.
+- The LSU has one input register per partition. ``ready`` is the inverse of that register's full
+  bit, a registered signal, so no path runs from the L1D decision back into the collector.
+- The address stage loads at most one instruction a cycle, when it is empty or its instruction
+  moves on to the check stage. A full input register goes first. Otherwise a transfer on the
+  input goes straight into the address stage, and a transfer that does not is written into its
+  partition's input register. In the Large build the two partitions alternate when both have a
+  candidate of the same kind.
+- Within one partition, instructions reach the address stage in transfer order, because the
+  input is not ready while its register is full.
+- Nothing else changes past the address stage: the check stage, line requests, refusals,
+  replays, drops and writebacks work as before. A refused line still hands back every lane not
+  yet accepted, and a replay arrives as a new transfer with ``replay`` set.
+- Reset empties both the staging register and the input registers. An abort does not touch
+  them: an instruction already collected goes through the LSU and retires as any other.
+
+The input registers, address generation and the per-lane checks (misalignment and the shared
+range) are a module of their own (``sct_lsu_addr``).
 
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------
