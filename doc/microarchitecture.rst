@@ -96,8 +96,8 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   or an unwritten register). It moves a complete instruction into the staging register of its
   pipe when that is empty, strobes ``collected`` for the unit, and presents the instruction to the
   pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The
-  LSU is the exception: it has no staging register and takes all 32 lanes in one transfer (see
-  below). Pipes apply ``imm`` and ``use_imm`` themselves.
+  LSU is the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm``
+  and ``use_imm`` themselves.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
@@ -117,17 +117,12 @@ A coalesced copy moves one load and one store per 128-byte line, and the AXI rea
 four cycles for that line. With two beats per instruction the LSU input alone would be busy for
 all four, so the LSU takes a whole warp register per transfer instead:
 
-- The collector has no staging register for the LSU. A complete memory instruction goes from its
-  collector unit to the LSU with rs1 and rs2 of all 32 lanes and the head (warp, micro-op, PC,
-  group mask, replay) in one valid-ready transfer. rs3 and fcsr are not sent. A partition can
-  send one memory instruction a cycle.
+- The collector's LSU staging register holds rs1 and rs2 of all 32 lanes and presents them in one
+  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay). It can be loaded
+  again in the cycle of the transfer, so a partition can send one memory instruction a cycle.
+  rs3 and fcsr are not sent.
 - The LSU has one input register per partition. ``ready`` is the inverse of that register's full
   bit, a registered signal, so no path runs from the L1D decision back into the collector.
-- The collector raises ``valid`` only while ``ready`` is high, so every offered transfer is taken
-  in its cycle and the unit frees at once. While ``ready`` is low the move arbiter holds and the
-  LSU's complete units wait in the collector.
-- Removing the staging register takes one cycle out of the time from issue to acceptance, during
-  which the scheduler holds the warp's next memory instruction.
 - The address stage loads at most one instruction a cycle, when it is empty or its instruction
   moves on to the check stage. A full input register goes first. Otherwise a transfer on the
   input goes straight into the address stage, and a transfer that does not is written into its
@@ -138,8 +133,8 @@ all four, so the LSU takes a whole warp register per transfer instead:
 - Nothing else changes past the address stage: the check stage, line requests, refusals,
   replays, drops and writebacks work as before. A refused line still hands back every lane not
   yet accepted, and a replay arrives as a new transfer with ``replay`` set.
-- Reset empties the input registers. An abort does not touch them: an instruction already
-  collected goes through the LSU and retires as any other.
+- Reset empties both the staging register and the input registers. An abort does not touch
+  them: an instruction already collected goes through the LSU and retires as any other.
 
 The input registers, address generation and the per-lane checks (misalignment and the shared
 range) are a module of their own (``sct_lsu_addr``).
