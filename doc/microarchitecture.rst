@@ -157,6 +157,11 @@ Memory instructions (``sct_lsu_evt_if``)
 - A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
 - Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
   with the lanes that did not trap written back.
+- A lane that fails the misalignment or shared range check is done at its first pass through the
+  address stage. It is in that pass's fault report, never among a refusal's lanes, and it counts
+  as accepted for ``accept_valid``. A replay carries only lanes that passed both checks, and its
+  addresses are unchanged because the write-after-read hold keeps rs1, so a transfer with
+  ``replay`` set never fails a check.
 
 LSU and L1D (``sct_dmem_if``)
 -----------------------------
