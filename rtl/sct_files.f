@@ -11,6 +11,7 @@ if/sct_branch_if.sv
 if/sct_cta_if.sv
 if/sct_issue_if.sv
 if/sct_pipe_if.sv
+if/sct_lsu_in_if.sv
 if/sct_wb_if.sv
 if/sct_retire_if.sv
 if/sct_lsu_evt_if.sv
@@ -50,6 +51,7 @@ sfu/sct_sfu_table.sv
 sfu/sct_sfu_approx.sv
 sfu/sct_sfu_divsqrt.sv
 sfu/sct_sfu.sv
+lsu/sct_lsu_addr.sv
 lsu/sct_lsu_atom.sv
 lsu/sct_lsu_load.sv
 lsu/sct_lsu_retire.sv

@@ -30,7 +30,8 @@ module fv_opc
 
   sct_warp_ctl_if warp_ctl ();
   sct_issue_if issue ();
-  sct_pipe_if to_pipe[NUM_PIPES] ();
+  sct_pipe_if to_pipe[NUM_PIPES-1] ();
+  sct_lsu_in_if to_lsu ();
   sct_wb_if wb[NUM_WB] ();
   sct_retire_if retire ();
   sct_perf_part_if perf ();
@@ -52,9 +53,11 @@ module fv_opc
   assign issue.replay           = 1'b0;
   assign issue.fcsr             = '0;
 
-  for (genvar q = 0; q < NUM_PIPES; q++) begin : g_pipe
+  for (genvar q = 0; q < NUM_PIPES - 1; q++) begin : g_pipe
     assign to_pipe[q].ready = pipe_ready_i[q];
   end
+
+  assign to_lsu.ready = pipe_ready_i[NUM_PIPES-1];
 
   for (genvar p = 0; p < NUM_WB; p++) begin : g_wb
     assign wb[p].valid   = wb_valid_i[p];
@@ -81,7 +84,7 @@ module fv_opc
       .to_alu  (to_pipe[0]),
       .to_fma  (to_pipe[1]),
       .to_sfu  (to_pipe[2]),
-      .to_lsu  (to_pipe[3]),
+      .to_lsu  (to_lsu),
       .wb_alu  (wb[0]),
       .wb_fma  (wb[1]),
       .wb_sfu  (wb[2]),

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top fv_opc fv_opc_cfg.sv sct_pkg.sv sct_warp_ctl_if.sv sct_issue_if.sv sct_pipe_if.sv sct_wb_if.sv sct_retire_if.sv sct_perf_part_if.sv sct_ram_sp.sv sct_opc_pkg.sv sct_opc_arb.sv sct_opc_cu.sv sct_opc_stage.sv sct_opc.sv fv_opc_props.sv fv_opc.sv
+read_slang --top fv_opc fv_opc_cfg.sv sct_pkg.sv sct_warp_ctl_if.sv sct_issue_if.sv sct_pipe_if.sv sct_lsu_in_if.sv sct_wb_if.sv sct_retire_if.sv sct_perf_part_if.sv sct_ram_sp.sv sct_opc_pkg.sv sct_opc_arb.sv sct_opc_cu.sv sct_opc_stage.sv sct_opc.sv fv_opc_props.sv fv_opc.sv
 prep -top fv_opc
 
 [files]
@@ -14,6 +14,7 @@ fv_opc_cfg.sv
 ../../rtl/if/sct_warp_ctl_if.sv
 ../../rtl/if/sct_issue_if.sv
 ../../rtl/if/sct_pipe_if.sv
+../../rtl/if/sct_lsu_in_if.sv
 ../../rtl/if/sct_wb_if.sv
 ../../rtl/if/sct_retire_if.sv
 ../../rtl/if/sct_perf_part_if.sv

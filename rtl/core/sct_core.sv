@@ -105,7 +105,7 @@ module sct_core
   sct_cta_if cta[NUM_PARTITIONS] ();
   sct_redirect_if redirect[NUM_PARTITIONS] ();
   sct_ibuf_if ibuf[NUM_PARTITIONS] ();
-  sct_pipe_if to_lsu[NUM_PARTITIONS] ();
+  sct_lsu_in_if to_lsu[NUM_PARTITIONS] ();
   sct_wb_if wb_lsu[NUM_PARTITIONS] ();
   sct_lsu_evt_if lsu_evt[NUM_PARTITIONS] ();
   sct_perf_part_if perf_part[NUM_PARTITIONS] ();

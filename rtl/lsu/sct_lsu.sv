@@ -7,7 +7,7 @@ module sct_lsu
     input logic clk_i,
     input logic rst_ni,
     sct_warp_ctl_if.unit warp_ctl,
-    sct_pipe_if.pipe pipe[NUM_PARTITIONS],
+    sct_lsu_in_if.lsu pipe[NUM_PARTITIONS],
     sct_wb_if.pipe wb[NUM_PARTITIONS],
     sct_lsu_evt_if.lsu evt[NUM_PARTITIONS],
     sct_ctx_if.reader ctx,
@@ -46,125 +46,35 @@ module sct_lsu
     end
   end
 
-  // ADDRESS STAGE SIGNALS
-  logic                            addr_valid_q;
-  lsu_inst_t                       addr_inst_q;
-  warp_data_t                      addr_q;
-  warp_data_t                      addr_data_q;
-  logic                            addr_take;
-  logic                            addr_load;
-  logic       [        PART_W-1:0] join_pick;
-  logic                            join_turn_q;
-
-  // BEAT JOIN
-  lsu_inst_t                       join_inst_q  [NUM_PARTITIONS];
-  warp_data_t                      join_a_q     [NUM_PARTITIONS];
-  warp_data_t                      join_b_q     [NUM_PARTITIONS];
-  logic       [NUM_PARTITIONS-1:0] join_full_q;
-  logic       [NUM_PARTITIONS-1:0] join_take;
-
-  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_join
-    logic beat_fire;
-
-    // A full join also takes a new first beat when the address stage is empty, since it moves
-    // on at this edge. The test uses registered state only, so no path runs back from the L1D.
-    assign pipe[p].ready = !join_full_q[p] || (!addr_valid_q && (join_pick == PART_W'(p)));
-    assign beat_fire = pipe[p].valid && pipe[p].ready;
-
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) begin
-        join_full_q[p] <= 1'b0;
-      end else begin
-        if (beat_fire) begin
-          join_full_q[p] <= pipe[p].beat;
-        end else if (join_take[p]) begin
-          join_full_q[p] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (beat_fire) begin
-        for (int i = 0; i < HALF_LANES; i++) begin
-          if (pipe[p].beat) begin
-            join_a_q[p][HALF_LANES+i] <= pipe[p].a[i];
-            join_b_q[p][HALF_LANES+i] <= pipe[p].b[i];
-          end else begin
-            join_a_q[p][i] <= pipe[p].a[i];
-            join_b_q[p][i] <= pipe[p].b[i];
-          end
-        end
-        if (!pipe[p].beat) begin
-          join_inst_q[p].part   <= PART_W'(p);
-          join_inst_q[p].lwarp  <= pipe[p].warp;
-          join_inst_q[p].warp   <= global_of(p, pipe[p].warp);
-          join_inst_q[p].mem    <= pipe[p].uop.mem;
-          join_inst_q[p].rd     <= pipe[p].uop.rd;
-          join_inst_q[p].rd_we  <= pipe[p].uop.rd_we;
-          join_inst_q[p].imm    <= pipe[p].uop.imm;
-          join_inst_q[p].pc     <= pipe[p].pc;
-          join_inst_q[p].mask   <= pipe[p].mask;
-          join_inst_q[p].replay <= pipe[p].replay;
-        end
-      end
-    end
-  end
-
   // ADDRESS STAGE
-
-  always_comb begin
-    join_pick = '0;
-    if (NUM_PARTITIONS > 1) begin
-      if (join_full_q[NUM_PARTITIONS-1] && (join_turn_q || !join_full_q[0])) begin
-        join_pick = PART_W'(NUM_PARTITIONS - 1);
-      end
-    end
-  end
-
-  assign addr_load = (|join_full_q) && (!addr_valid_q || addr_take);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      join_take[p] = addr_load && (join_pick == PART_W'(p));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      addr_valid_q <= 1'b0;
-      join_turn_q  <= 1'b0;
-    end else begin
-      if (addr_load) begin
-        addr_valid_q <= 1'b1;
-        join_turn_q  <= (join_pick == '0);
-      end else if (addr_take) begin
-        addr_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (addr_load) begin
-      addr_inst_q <= join_inst_q[join_pick];
-      addr_data_q <= join_b_q[join_pick];
-      for (int l = 0; l < WARP_SIZE; l++) begin
-        addr_q[l] <= join_a_q[join_pick][l] + join_inst_q[join_pick].imm;
-      end
-    end
-  end
-
-  // CHECK STAGE INPUTS
-  op_class_e addr_class;
-  mem_size_e addr_size;
+  logic       addr_valid_q;
+  lsu_inst_t  addr_inst_q;
+  warp_data_t addr_q;
+  warp_data_t addr_data_q;
+  logic       addr_take;
+  op_class_e  addr_class;
+  mem_size_e  addr_size;
   lane_mask_t addr_mis;
   lane_mask_t addr_range;
   lane_mask_t addr_go;
   warp_data_t addr_phys;
-  logic [SMEM_ADDR_W-1:0] smem_base;
-  logic [SMEM_ADDR_W-1:0] smem_bytes;
 
-  assign smem_base  = ctx.ctx[addr_inst_q.warp].smem_base;
-  assign smem_bytes = ctx.ctx[addr_inst_q.warp].smem_bytes;
+  sct_lsu_addr u_addr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .pipe   (pipe),
+      .ctx    (ctx),
+      .valid_o(addr_valid_q),
+      .take_i (addr_take),
+      .inst_o (addr_inst_q),
+      .addr_o (addr_q),
+      .data_o (addr_data_q),
+      .size_o (addr_size),
+      .mis_o  (addr_mis),
+      .range_o(addr_range),
+      .go_o   (addr_go),
+      .phys_o (addr_phys)
+  );
 
   always_comb begin
     if (addr_inst_q.mem.kind == MEM_FENCE) addr_class = OP_FENCE;
@@ -172,32 +82,6 @@ module sct_lsu
     else if (addr_inst_q.mem.kind == MEM_LOAD) addr_class = OP_GLOAD;
     else if (addr_inst_q.mem.kind == MEM_STORE) addr_class = OP_GSTORE;
     else addr_class = OP_GATOM;
-    if ((addr_inst_q.mem.kind == MEM_LOAD) || (addr_inst_q.mem.kind == MEM_STORE)) begin
-      addr_size = addr_inst_q.mem.size;
-    end else begin
-      addr_size = SIZE_WORD;
-    end
-  end
-
-  // Misalignment is reported ahead of the range check, and a lane gets one cause only.
-  always_comb begin
-    for (int l = 0; l < WARP_SIZE; l++) begin
-      logic [32:0] end_byte;
-      logic        active;
-
-      active = addr_inst_q.mask[l] && (addr_class != OP_FENCE);
-      addr_mis[l] = active && (((addr_size == SIZE_HALF) && addr_q[l][0]) ||
-          ((addr_size == SIZE_WORD) && (addr_q[l][1:0] != 2'b00)));
-      case (addr_size)
-        SIZE_BYTE: end_byte = {1'b0, addr_q[l]} + 33'd1;
-        SIZE_HALF: end_byte = {1'b0, addr_q[l]} + 33'd2;
-        default:   end_byte = {1'b0, addr_q[l]} + 33'd4;
-      endcase
-      addr_range[l] = active && !addr_mis[l] && (addr_class == OP_SHARED) &&
-          (end_byte > 33'(smem_bytes));
-      addr_go[l] = active && !addr_mis[l] && !addr_range[l];
-      addr_phys[l] = 32'(smem_base) + 32'(addr_q[l][SMEM_ADDR_W-1:0]);
-    end
   end
 
   // RESULT RETURN SIGNALS
@@ -554,6 +438,11 @@ module sct_lsu
     end
   end
 
+  // Guarded because the resource code has more values than there are resources.
+  logic [7:0] refuse_sum;
+
+  assign refuse_sum = (32'(dmem.req_res) < NUM_WAIT_RES) ? wake_sum_q[dmem.req_res] : '0;
+
   // Acceptance is sent in the cycle the L1D takes the last line, so the warp's next memory
   // instruction can issue a cycle earlier. The scheduler only registers it.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_evt
@@ -573,7 +462,7 @@ module sct_lsu
         evt[p].refuse_warp <= q_inst_q.lwarp;
         evt[p].refuse_mask <= q_lanes_q | (q_final_q ? '0 : c_rem_q);
         evt[p].refuse_res  <= dmem.req_res;
-        evt[p].refuse_seq  <= wake_sum_q[dmem.req_res];
+        evt[p].refuse_seq  <= refuse_sum;
       end
     end
 
@@ -599,7 +488,13 @@ module sct_lsu
   logic       [NUM_PARTITIONS-1:0] chk_wb_ready;
   lane_mask_t [NUM_PARTITIONS-1:0] chk_wb_mask;
   logic       [NUM_PARTITIONS-1:0] chk_wb_last;
+  logic                            chk_line_split;
+  logic                            chk_mis_trap;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign chk_line_split = q_load && !q_final && (q_load_kind == Q_LINE) &&
+      ((c_class_q == OP_GLOAD) || (c_class_q == OP_GSTORE));
+  assign chk_mis_trap = c_trap_gnt && (c_mis_q != '0);
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_view
     assign chk_refuse_valid[p] = evt[p].refuse_valid;

@@ -12,10 +12,10 @@ module sct_opc
     sct_warp_ctl_if.unit warp_ctl,
     sct_issue_if.opc     issue,
 
-    sct_pipe_if.opc to_alu,
-    sct_pipe_if.opc to_fma,
-    sct_pipe_if.opc to_sfu,
-    sct_pipe_if.opc to_lsu,
+    sct_pipe_if.opc   to_alu,
+    sct_pipe_if.opc   to_fma,
+    sct_pipe_if.opc   to_sfu,
+    sct_lsu_in_if.opc to_lsu,
 
     sct_wb_if.opc wb_alu,
     sct_wb_if.opc wb_fma,
@@ -482,8 +482,21 @@ module sct_opc
   `SCT_OPC_PIPE_VIEW(STAGE_ALU, to_alu)
   `SCT_OPC_PIPE_VIEW(STAGE_FMA, to_fma)
   `SCT_OPC_PIPE_VIEW(STAGE_SFU, to_sfu)
-  `SCT_OPC_PIPE_VIEW(STAGE_LSU, to_lsu)
   `undef SCT_OPC_PIPE_VIEW
+
+  // The LSU transfer is a single beat, shown to the checker as a final beat with its low lanes.
+  assign pipe_head[STAGE_LSU].warp   = to_lsu.warp;
+  assign pipe_head[STAGE_LSU].uop    = to_lsu.uop;
+  assign pipe_head[STAGE_LSU].pc     = to_lsu.pc;
+  assign pipe_head[STAGE_LSU].mask   = to_lsu.mask;
+  assign pipe_head[STAGE_LSU].replay = to_lsu.replay;
+  assign pipe_head[STAGE_LSU].fcsr   = '0;
+  assign pipe_valid[STAGE_LSU]       = to_lsu.valid;
+  assign pipe_ready[STAGE_LSU]       = to_lsu.ready;
+  assign pipe_beat[STAGE_LSU]        = 1'b1;
+  assign pipe_a[STAGE_LSU]           = to_lsu.a[HALF_LANES-1:0];
+  assign pipe_b[STAGE_LSU]           = to_lsu.b[HALF_LANES-1:0];
+  assign pipe_c[STAGE_LSU]           = '0;
 
   sct_opc_stage #(
       .HAS_C(1'b0)
@@ -527,18 +540,43 @@ module sct_opc
       .pipe  (to_sfu)
   );
 
-  sct_opc_stage #(
-      .HAS_C(1'b0)
-  ) u_stage_lsu (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .load_i(stage_load[STAGE_LSU]),
-      .head_i(stage_head[STAGE_LSU]),
-      .a_i   (stage_data[STAGE_LSU][0]),
-      .b_i   (stage_data[STAGE_LSU][1]),
-      .c_i   (stage_data[STAGE_LSU][2]),
-      .free_o(stage_free[STAGE_LSU]),
-      .pipe  (to_lsu)
-  );
+  // LSU STAGING
+  // The whole warp goes in one transfer, so the register frees in the cycle it is taken.
+  logic       lsu_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fcsr is not sent to the LSU
+  opc_head_t  lsu_head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  warp_data_t lsu_a_q;
+  warp_data_t lsu_b_q;
+
+  assign stage_free[STAGE_LSU] = !lsu_valid_q || to_lsu.ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lsu_valid_q <= 1'b0;
+    end else if (stage_load[STAGE_LSU]) begin
+      lsu_valid_q <= 1'b1;
+    end else if (to_lsu.ready) begin
+      lsu_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_load[STAGE_LSU]) begin
+      lsu_head_q <= stage_head[STAGE_LSU];
+      lsu_a_q    <= stage_data[STAGE_LSU][0];
+      lsu_b_q    <= stage_data[STAGE_LSU][1];
+    end
+  end
+
+  assign to_lsu.valid  = lsu_valid_q;
+  assign to_lsu.warp   = lsu_head_q.warp;
+  assign to_lsu.uop    = lsu_head_q.uop;
+  assign to_lsu.pc     = lsu_head_q.pc;
+  assign to_lsu.mask   = lsu_head_q.mask;
+  assign to_lsu.replay = lsu_head_q.replay;
+  assign to_lsu.a      = lsu_a_q;
+  assign to_lsu.b      = lsu_b_q;
 
 endmodule

@@ -3,6 +3,7 @@ rtl/pkg/sct_pkg.sv
 rtl/if/sct_warp_ctl_if.sv
 rtl/if/sct_issue_if.sv
 rtl/if/sct_pipe_if.sv
+rtl/if/sct_lsu_in_if.sv
 rtl/if/sct_wb_if.sv
 rtl/if/sct_retire_if.sv
 rtl/if/sct_perf_part_if.sv

@@ -22,7 +22,8 @@ module tb_opc;
   // DUT
   sct_warp_ctl_if warp_ctl ();
   sct_issue_if issue ();
-  sct_pipe_if pipe_port[PORTS] ();
+  sct_pipe_if pipe_port[PORTS-1] ();
+  sct_lsu_in_if lsu_port ();
   sct_wb_if wb_port[PORTS] ();
   sct_retire_if retire ();
   sct_perf_part_if perf ();
@@ -37,7 +38,7 @@ module tb_opc;
       .to_alu  (pipe_port[0]),
       .to_fma  (pipe_port[1]),
       .to_sfu  (pipe_port[2]),
-      .to_lsu  (pipe_port[3]),
+      .to_lsu  (lsu_port),
       .wb_alu  (wb_port[0]),
       .wb_fma  (wb_port[1]),
       .wb_sfu  (wb_port[2]),
@@ -74,19 +75,35 @@ module tb_opc;
   logic                w_fcsr_we[PORTS];
   logic          [7:0] w_fcsr   [PORTS];
 
+  // The LSU port carries all 32 lanes in one transfer and no fcsr.
+  assign p_valid[3]     = lsu_port.valid;
+  assign p_beat[3]      = 1'b0;
+  assign p_warp[3]      = lsu_port.warp;
+  assign p_uop[3]       = lsu_port.uop;
+  assign p_pc[3]        = lsu_port.pc;
+  assign p_mask[3]      = lsu_port.mask;
+  assign p_replay[3]    = lsu_port.replay;
+  assign p_fcsr[3]      = '0;
+  assign p_a[3]         = lsu_port.a[HALF_LANES-1:0];
+  assign p_b[3]         = lsu_port.b[HALF_LANES-1:0];
+  assign p_c[3]         = '0;
+  assign lsu_port.ready = p_ready[3];
+
   for (genvar q = 0; q < PORTS; q++) begin : g_port
-    assign p_valid[q]         = pipe_port[q].valid;
-    assign p_beat[q]          = pipe_port[q].beat;
-    assign p_warp[q]          = pipe_port[q].warp;
-    assign p_uop[q]           = pipe_port[q].uop;
-    assign p_pc[q]            = pipe_port[q].pc;
-    assign p_mask[q]          = pipe_port[q].mask;
-    assign p_replay[q]        = pipe_port[q].replay;
-    assign p_fcsr[q]          = pipe_port[q].fcsr;
-    assign p_a[q]             = pipe_port[q].a;
-    assign p_b[q]             = pipe_port[q].b;
-    assign p_c[q]             = pipe_port[q].c;
-    assign pipe_port[q].ready = p_ready[q];
+    if (q < PORTS - 1) begin : g_beats
+      assign p_valid[q]         = pipe_port[q].valid;
+      assign p_beat[q]          = pipe_port[q].beat;
+      assign p_warp[q]          = pipe_port[q].warp;
+      assign p_uop[q]           = pipe_port[q].uop;
+      assign p_pc[q]            = pipe_port[q].pc;
+      assign p_mask[q]          = pipe_port[q].mask;
+      assign p_replay[q]        = pipe_port[q].replay;
+      assign p_fcsr[q]          = pipe_port[q].fcsr;
+      assign p_a[q]             = pipe_port[q].a;
+      assign p_b[q]             = pipe_port[q].b;
+      assign p_c[q]             = pipe_port[q].c;
+      assign pipe_port[q].ready = p_ready[q];
+    end
 
     assign wb_port[q].valid   = w_valid[q];
     assign wb_port[q].warp    = w_warp[q];
@@ -629,12 +646,21 @@ module tb_opc;
             inst_t in;
             in = insts[id];
             if (in.pipe != q || p_warp[q] != in.warp || p_uop[q] != in.uop ||
-                p_mask[q] != in.mask || p_replay[q] != in.replay || p_fcsr[q] != in.fcsr)
+                p_mask[q] != in.mask || p_replay[q] != in.replay ||
+                (q != 3 && p_fcsr[q] != in.fcsr))
               fail($sformatf("pipe %0d head of inst %0d differs", q, id));
             if (!exp_a.exists(id))
               fail($sformatf("pipe %0d got inst %0d before collection", q, id));
           end
-          if (!p_beat[q]) begin
+          if (q == 3) begin
+            if (insts.exists(id) && exp_a.exists(id)) begin
+              check_operand("a", id, q, lsu_port.a, exp_a[id]);
+              check_operand("b", id, q, lsu_port.b, exp_b[id]);
+              if (exp_a[id] == '0 && insts[id].uop.rs1_re) zero_reads++;
+              wbq[q].push_back(id);
+              wb_due[id] = cycle + $urandom_range(4);
+            end
+          end else if (!p_beat[q]) begin
             rx_half[q] = 1'b1;
             rx_id[q] = id;
             rx_a[q] = p_a[q];
