@@ -46,6 +46,7 @@ module sct_l1d_write
 );
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned CNT_W = IDX_W + 1;
   localparam int unsigned WB_W = $clog2(WBUF_BEATS);
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS);
 
@@ -130,8 +131,11 @@ module sct_l1d_write
 
   assign axi.aw_valid = active_i && (aw_pending_q != '0);
   assign axi.aw_id = AXI_ID_WRITE;
-  assign axi.aw_addr = {line_q[aw_ptr_q], first_q[aw_ptr_q], 5'b0};
-  assign axi.aw_len = 8'(len_q[aw_ptr_q]);
+  // Pointers wrap at ENTRIES, which is not a power of two, so each read by pointer is guarded in
+  // place to keep an index past the tables out of them.
+  assign axi.aw_addr = (CNT_W'(aw_ptr_q) < CNT_W'(ENTRIES)) ?
+      {line_q[aw_ptr_q], first_q[aw_ptr_q], 5'b0} : '0;
+  assign axi.aw_len = (CNT_W'(aw_ptr_q) < CNT_W'(ENTRIES)) ? 8'(len_q[aw_ptr_q]) : '0;
   assign axi.aw_size = AXI_SIZE_32B;
   assign axi.aw_burst = AXI_BURST_INCR;
   assign aw_fire = axi.aw_valid && axi.aw_ready;
@@ -146,13 +150,14 @@ module sct_l1d_write
   assign axi.b_ready = active_i;
   assign b_fire = axi.b_valid && axi.b_ready;
 
-  assign st_valid_o = valid_q[head_q] && acked_q[head_q];
-  assign st_warp_o = warp_q[head_q];
-  assign st_lanes_o = lanes_q[head_q];
-  assign st_err_o = err_q[head_q];
-  assign st_last_o = last_q[head_q];
-  assign st_gen_o = gen_q[head_q];
-  assign st_pc_o = pc_q[head_q];
+  assign st_valid_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) ?
+      (valid_q[head_q] && acked_q[head_q]) : 1'b0;
+  assign st_warp_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) ? warp_q[head_q] : '0;
+  assign st_lanes_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) ? lanes_q[head_q] : '0;
+  assign st_err_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) && err_q[head_q];
+  assign st_last_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) && last_q[head_q];
+  assign st_gen_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) ? gen_q[head_q] : '0;
+  assign st_pc_o = (CNT_W'(head_q) < CNT_W'(ENTRIES)) ? pc_q[head_q] : '0;
   assign st_fire = st_valid_o && st_ready_i;
   assign freed_o = st_fire;
 
