@@ -25,6 +25,11 @@ module sct_l1d_chk
     input logic                  w_last,
     input logic                  b_valid,
     input logic                  b_ready,
+    input logic [           1:0] b_resp,
+    input logic                  r_valid,
+    input logic                  r_ready,
+    input logic [  AXI_ID_W-1:0] r_id,
+    input logic [           1:0] r_resp,
 
     // ATOMIC PORT
     input logic    atom_req_valid,
@@ -51,6 +56,8 @@ module sct_l1d_chk
     input logic [$clog2(MSHRS)-1:0] mshr_free_idx,
     input logic                     miss_take,
     input logic                     prt_full,
+    input logic                     mq_full,
+    input logic                     mshr_merge,
 
     // WRITE TRACKER AND ATOMIC QUEUE
     input logic wt_alloc,
@@ -141,6 +148,32 @@ module sct_l1d_chk
   a_fence_one :
   assert property (fence_start |-> !fence_open_q);
 
+  // COVER POINTS
+  logic r_data_beat;
+  logic b_beat;
+
+  assign r_data_beat = r_valid && r_ready && (r_id < AXI_ID_REFILL_BASE);
+  assign b_beat = b_valid && b_ready;
+
+  c_mshr_all_busy :
+  cover property (&mshr_busy);
+  c_miss_queue_full :
+  cover property (mq_full);
+  c_merge_live_mshr :
+  cover property (mshr_merge);
+  c_wtrack_full :
+  cover property (wt_full);
+  c_load_slverr :
+  cover property (r_data_beat && (r_resp == AXI_RESP_SLVERR));
+  c_load_decerr :
+  cover property (r_data_beat && (r_resp == AXI_RESP_DECERR));
+  c_store_slverr :
+  cover property (b_beat && (b_resp == AXI_RESP_SLVERR));
+  c_store_decerr :
+  cover property (b_beat && (b_resp == AXI_RESP_DECERR));
+  c_fence_behind_misses :
+  cover property (fence_start && (mshr_busy != '0));
+
 endmodule
 
 bind sct_l1d sct_l1d_chk u_chk (
@@ -161,6 +194,11 @@ bind sct_l1d sct_l1d_chk u_chk (
     .w_last        (axi.w_last),
     .b_valid       (axi.b_valid),
     .b_ready       (axi.b_ready),
+    .b_resp        (axi.b_resp),
+    .r_valid       (axi.r_valid),
+    .r_ready       (axi.r_ready),
+    .r_id          (axi.r_id),
+    .r_resp        (axi.r_resp),
     .atom_req_valid(atom.req_valid),
     .atom_req_ready(atom.req_ready),
     .atom_req_op   (atom.req_op),
@@ -181,6 +219,8 @@ bind sct_l1d sct_l1d_chk u_chk (
     .mshr_free_idx (u_miss.fe_mshr_q),
     .miss_take     (miss_take),
     .prt_full      (u_miss.prt_full),
+    .mq_full       (u_miss.mq_full),
+    .mshr_merge    (u_miss.new_merge),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),
     .aq_alloc      (aq_alloc),

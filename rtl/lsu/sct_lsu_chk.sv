@@ -39,7 +39,26 @@ module sct_lsu_chk
     input logic      [$clog2(LIT_ENTRIES)-1:0] lit_idx,
     input logic      [        LIT_ENTRIES-1:0] lit_valid,
     input logic                                lit_final,
-    input logic      [$clog2(LIT_ENTRIES)-1:0] lit_final_idx
+    input logic      [$clog2(LIT_ENTRIES)-1:0] lit_final_idx,
+
+    // ADDRESS STAGE
+    input logic       addr_valid,
+    input logic       addr_replay,
+    input lane_mask_t addr_mis,
+    input lane_mask_t addr_range,
+
+    // COVERED EVENTS
+    input logic             line_split,
+    input logic             mis_trap,
+    input logic             smem_start,
+    input mem_op_t          smem_op,
+    input lane_mask_t       smem_lanes,
+    input warp_data_t       smem_addr,
+    input logic             smem_issue,
+    input logic             smem_load,
+    input logic             smem_atomic,
+    input lane_mask_t       smem_served,
+    input logic       [4:0] smem_bank  [WARP_SIZE]
 );
 
   default clocking @(posedge clk_i);
@@ -59,6 +78,10 @@ module sct_lsu_chk
   ));
   a_req_lanes :
   assert property (req_valid |-> req_lanes != '0);
+
+  // A replay carries only lanes that passed the address checks at the first pass.
+  a_replay_no_fault :
+  assert property (addr_valid && addr_replay |-> (addr_mis == '0) && (addr_range == '0));
 
   // EVENTS
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
@@ -98,6 +121,43 @@ module sct_lsu_chk
   a_lit_final_once :
   assert property (lit_final |-> lit_valid[lit_final_idx] && !retired_q[lit_final_idx]);
 
+  // COVER POINTS
+  // Shared rounds are counted from the start of each instruction.
+  logic [5:0] rounds_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || smem_start) rounds_q <= '0;
+    else if (smem_issue) rounds_q <= rounds_q + 6'd1;
+  end
+
+  logic one_word;
+  logic bank_shared;
+
+  always_comb begin
+    one_word = 1'b1;
+    for (int l = 1; l < WARP_SIZE; l++) begin
+      if (smem_addr[l] != smem_addr[0]) one_word = 1'b0;
+    end
+    bank_shared = 1'b0;
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      for (int k = l + 1; k < WARP_SIZE; k++) begin
+        if (smem_served[l] && smem_served[k] && (smem_bank[l] == smem_bank[k])) bank_shared = 1'b1;
+      end
+    end
+  end
+
+  c_smem_32way_conflict :
+  cover property (smem_issue && !smem_atomic && (rounds_q == 6'd31));
+  c_smem_broadcast :
+  cover property (smem_issue && smem_load && bank_shared);
+  c_smem_32_lane_add :
+  cover property (smem_start && (smem_op.kind == MEM_AMO) && (smem_op.amo == AMO_ADD) &&
+                  (smem_lanes == '1) && one_word);
+  c_line_cross :
+  cover property (line_split);
+  c_misaligned_trap :
+  cover property (mis_trap);
+
 endmodule
 
 bind sct_lsu sct_lsu_chk u_chk (
@@ -126,5 +186,20 @@ bind sct_lsu sct_lsu_chk u_chk (
     .lit_idx      (lit_idx),
     .lit_valid    (u_load.lit_valid_q),
     .lit_final    (u_load.r1_adv && u_load.r1_final),
-    .lit_final_idx(u_load.r1_lit_q)
+    .lit_final_idx(u_load.r1_lit_q),
+    .addr_valid   (addr_valid_q),
+    .addr_replay  (addr_inst_q.replay),
+    .addr_mis     (addr_mis),
+    .addr_range   (addr_range),
+    .line_split   (chk_line_split),
+    .mis_trap     (chk_mis_trap),
+    .smem_start   (u_smem.start_i),
+    .smem_op      (u_smem.inst_i.mem),
+    .smem_lanes   (u_smem.lanes_i),
+    .smem_addr    (u_smem.addr_i),
+    .smem_issue   (u_smem.issue),
+    .smem_load    (u_smem.is_load),
+    .smem_atomic  (u_smem.is_atomic),
+    .smem_served  (u_smem.served),
+    .smem_bank    (u_smem.bank_q)
 );

@@ -772,7 +772,9 @@ module tb_l1d;
         err = b_err_q.pop_front();
         axi.b_valid <= 1'b1;
         axi.b_id <= '0;
-        axi.b_resp <= err ? AXI_RESP_SLVERR : (($urandom_range(
+        axi.b_resp <= err ? (($urandom_range(
+            0, 1
+        ) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : (($urandom_range(
             0, 3
         ) == 0) ? AXI_RESP_EXOKAY : AXI_RESP_OKAY);
         foreach (st_done[i]) begin
