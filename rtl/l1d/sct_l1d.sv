@@ -38,7 +38,6 @@ module sct_l1d
   end
 
   // TAGS
-  tag_t            tag_q   [SETS] [WAYS];
   logic [WAYS-1:0] valid_q [SETS];
   way_t            victim_q[SETS];
 
@@ -54,7 +53,6 @@ module sct_l1d
   always_comb begin
     hit_way = '0;
     for (int w = 0; w < WAYS; w++) begin
-      way_hit[w] = valid_q[req_set][w] && (tag_q[req_set][w] == req_tag);
       if (way_hit[w]) hit_way = way_t'(w);
     end
     hit = |way_hit;
@@ -191,19 +189,22 @@ module sct_l1d
   );
 
   // DATA ARRAY AND LOAD OUTPUT
-  localparam int unsigned OUT_DEPTH = 2;
+  // The queue takes a push only when it has room without the pop of the same cycle, so the
+  // hit and answer decisions do not wait for the LSU's ready. The third entry keeps back-to-back
+  // hits at one a cycle.
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_W = 2;
 
   logic      [ LINE_BITS-1:0] out_data_q                                       [OUT_DEPTH];
   dmem_tag_t                  out_tag_q                                        [OUT_DEPTH];
   logic      [     BEATS-1:0] out_err_q                                        [OUT_DEPTH];
-  logic                       out_head_q;
-  logic                       out_tail_q;
-  logic      [           1:0] out_count_q;
+  logic      [     OUT_W-1:0] out_head_q;
+  logic      [     OUT_W-1:0] out_tail_q;
+  logic      [     OUT_W-1:0] out_count_q;
   logic                       landing_q;  // a hit read returns data this cycle
   dmem_tag_t                  landing_tag_q;
   logic                       out_pop;
   logic                       out_push;
-  logic      [           1:0] out_after_pop;
   logic                       read_ok;
 
   logic      [   FRAME_W-1:0] install_frame;
@@ -215,12 +216,12 @@ module sct_l1d
   logic                       hit_read;
 
   assign out_pop = dmem.ld_valid && dmem.ld_ready;
-  assign out_after_pop = out_count_q - 2'(out_pop);
-  assign ans_ready = !landing_q && (out_after_pop < 2'(OUT_DEPTH));
+  assign ans_ready = !landing_q && (out_count_q < OUT_W'(OUT_DEPTH));
   assign out_push = landing_q || (ans_valid && ans_ready);
 
   // A hit reads only when its data will find room in the output queue next cycle.
-  assign read_ok = !install_valid && ((out_after_pop + 2'(out_push)) < 2'(OUT_DEPTH));
+  assign read_ok = !install_valid &&
+      (({1'b0, out_count_q} + (OUT_W + 1)'(out_push)) < (OUT_W + 1)'(OUT_DEPTH));
 
   assign install_set = install_line[SET_W-1:0];
 
@@ -254,14 +255,16 @@ module sct_l1d
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       landing_q   <= 1'b0;
-      out_head_q  <= 1'b0;
-      out_tail_q  <= 1'b0;
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
       out_count_q <= '0;
     end else begin
       landing_q <= hit_read;
-      if (out_push) out_tail_q <= !out_tail_q;
-      if (out_pop) out_head_q <= !out_head_q;
-      out_count_q <= out_count_q + 2'(out_push) - 2'(out_pop);
+      if (out_push)
+        out_tail_q <= (out_tail_q == OUT_W'(OUT_DEPTH - 1)) ? OUT_W'(0) : out_tail_q + OUT_W'(1);
+      if (out_pop)
+        out_head_q <= (out_head_q == OUT_W'(OUT_DEPTH - 1)) ? OUT_W'(0) : out_head_q + OUT_W'(1);
+      out_count_q <= out_count_q + OUT_W'(out_push) - OUT_W'(out_pop);
     end
   end
 
@@ -275,9 +278,9 @@ module sct_l1d
   end
 
   assign dmem.ld_valid = (out_count_q != '0);
-  assign dmem.ld_tag   = out_tag_q[out_head_q];
-  assign dmem.ld_data  = out_data_q[out_head_q];
-  assign dmem.ld_err   = out_err_q[out_head_q];
+  assign dmem.ld_tag   = (out_head_q < OUT_W'(OUT_DEPTH)) ? out_tag_q[out_head_q] : '0;
+  assign dmem.ld_data  = (out_head_q < OUT_W'(OUT_DEPTH)) ? out_data_q[out_head_q] : '0;
+  assign dmem.ld_err   = (out_head_q < OUT_W'(OUT_DEPTH)) ? out_err_q[out_head_q] : '0;
 
   // REQUEST DECISION
   logic is_load;
@@ -413,8 +416,17 @@ module sct_l1d
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (install_valid) tag_q[install_set][install_way] <= install_line[LINE_W-1:SET_W];
+  // One tag array per way keeps each array of the Large build under 4,096 bits.
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    tag_t tag_q[SETS];
+
+    assign way_hit[w] = valid_q[req_set][w] && (tag_q[req_set] == req_tag);
+
+    always_ff @(posedge clk_i) begin
+      if (install_valid && (install_way == way_t'(w))) begin
+        tag_q[install_set] <= install_line[LINE_W-1:SET_W];
+      end
+    end
   end
 
   // WAKE-UPS
