@@ -109,6 +109,39 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   is done (or at once when nothing is written). The scheduler frees the scoreboard entry, applies
   fflags and fcsr and updates its memory holds there.
 
+Integer pipe (``sct_alu``)
+--------------------------
+
+Each partition has one ALU of 16 lanes. It accepts one beat a cycle, so a warp takes two
+cycles. The single-cycle functions, the branch compare and the ID reads are done at the input,
+the multiply takes three stages, and vote, ballot and shuffle work on the joined warp after the
+third stage. A join register gathers the two halves, and one output register holds the
+finished warp until its writeback, and for a control instruction its branch transfer, are
+taken. Results of the main pipe leave in issue order.
+
+Divides (DIV, DIVU, REM, REMU) leave the main pipe at the input and go to a divider of their
+own, which runs all 32 lanes of one warp at once, one quotient bit a cycle. A divide takes
+about 36 cycles in the divider.
+
+- A divide's two beats are written into a divide queue of two entries. The divider starts the
+  oldest queued divide when it is free, so divides finish in the order they were accepted.
+- Up to three divides can be outstanding in a partition: one in the divider and two queued.
+  While the queue has a free entry, a divide beat is accepted at once and the ALU work behind
+  it keeps flowing through the main pipe.
+- A further divide, with both entries taken, waits at the ALU input until the divider starts
+  the oldest queued divide. The instructions behind it wait as well, because the pipe input
+  holds one instruction at a time.
+- The divider and the main pipe share the output register. A finished divide takes it ahead of
+  the main pipe, which holds in its join register for that cycle. The main pipe therefore
+  loses at most one writeback slot per divide.
+- The results of one warp can leave out of issue order: a divide retires after ALU
+  instructions of the same warp that were issued after it. This is safe because the scoreboard
+  holds every reader and writer of a pending destination. Control instructions never go to the
+  divider, so branch transfers keep their order.
+- ``ALU_BUSY`` counts the cycles in which the ALU accepts a beat, into the main pipe or into
+  the divide queue. The cycles in which the divider iterates are not counted, so a cycle in
+  which a divide runs and a main-pipe beat is accepted counts once.
+
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------
 
