@@ -5,6 +5,7 @@ module tb_sfu;
 
   localparam int unsigned MAX_WARPS = 4000;
   localparam int unsigned TIMEOUT_CYCLES = 4000;
+  localparam int unsigned LONG_STALL_PERIOD = 64;
 
   logic clk;
   logic rst_n;
@@ -92,6 +93,10 @@ module tb_sfu;
   int unsigned reset_at;
   int unsigned dropped;
   int unsigned held;  // instructions with beat 0 taken and no writeback yet
+  logic long_stall;
+  int unsigned cycle;
+
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
 
   task automatic drive_beat(input int unsigned w, input logic beat);
     uop_t uop;
@@ -194,9 +199,10 @@ module tb_sfu;
 
     while (sent < num_warps || expect_q.size() != 0) begin
       @(negedge clk);
-      // Traffic phases: streaming, sparse input, heavy backpressure
-      idle_pct  = (sent % 600 < 300) ? 0 : 30;
-      stall_pct = (sent % 900 < 450) ? 10 : 60;
+      // Traffic phases: streaming, sparse input, heavy backpressure, long stalls
+      idle_pct   = (sent % 600 < 300) ? 0 : 30;
+      stall_pct  = (sent % 900 < 450) ? 10 : 60;
+      long_stall = sent % 900 >= 780;
 
       // Reset in mid-traffic, then an instruction in the first cycle after it
       if (sent == reset_at && beat_index == 0 && rst_n && expect_q.size() != 0) begin
@@ -221,7 +227,10 @@ module tb_sfu;
         reset_at = 0;
       end
 
-      wb_if.ready = ($urandom_range(0, 99) >= stall_pct);
+      // Writeback refused for longer than a divide, so recurrence results finish while the
+      // result register is still full
+      if (long_stall) wb_if.ready = cycle % LONG_STALL_PERIOD >= LONG_STALL_PERIOD - 3;
+      else wb_if.ready = ($urandom_range(0, 99) >= stall_pct);
       if (sent < num_warps && (beat_index == 1 || pipe_if.valid || $urandom_range(
               0, 99
           ) >= idle_pct))
