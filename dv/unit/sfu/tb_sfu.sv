@@ -180,6 +180,81 @@ module tb_sfu;
     end
   endtask
 
+  // GROUP SKIPPING
+  // The SFU issues only the groups of four lanes that hold an active lane, and group 7 last
+  // to close the instruction. A divide whose active lanes are all in group 7 therefore takes
+  // one recurrence, and one with lanes in group 0 only takes two.
+  localparam logic [31:0] ONE = 32'h3F80_0000;
+  localparam logic [31:0] THREE = 32'h4040_0000;
+  localparam logic [31:0] THIRD = 32'h3EAA_AAAB;  // 1/3 rounded to nearest even
+
+  task automatic divide_latency(input lane_mask_t mask, output int unsigned cycles);
+    uop_t uop;
+    uop = '0;
+    uop.pipe = PIPE_SFU;
+    uop.func = 6'(SFU_FDIV);
+    uop.rm = 3'd0;
+    uop.rd = '{fp: 1'b1, num: 5'd1};
+    uop.rd_we = 1'b1;
+    wb_if.ready = 1'b1;
+    for (int beat = 0; beat < 2; beat++) begin
+      @(negedge clk);
+      pipe_if.valid = 1'b1;
+      pipe_if.beat  = 1'(beat);
+      pipe_if.warp  = '0;
+      pipe_if.uop   = uop;
+      pipe_if.mask  = mask;
+      pipe_if.fcsr  = '0;
+      for (int l = 0; l < HALF_LANES; l++) begin
+        pipe_if.a[l] = ONE;
+        pipe_if.b[l] = THREE;
+      end
+      #1;
+      while (pipe_if.ready !== 1'b1) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    cycles = 0;
+    @(negedge clk);
+    idle_inputs();
+    #1;
+    while (wb_if.valid !== 1'b1 && cycles < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      #1;
+      cycles++;
+    end
+    if (wb_if.valid !== 1'b1) begin
+      $error("directed divide with mask %08h never wrote back", mask);
+      errors++;
+      return;
+    end
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      if (mask[l] && wb_if.data[l] !== THIRD) begin
+        $error("directed divide lane %0d gave %08h, expected %08h", l, wb_if.data[l], THIRD);
+        errors++;
+      end
+    end
+    if (wb_if.fflags !== 5'b00001) begin
+      $error("directed divide gave fflags %05b, expected inexact only", wb_if.fflags);
+      errors++;
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic check_group_skipping();
+    int unsigned first_only;
+    int unsigned last_only;
+    divide_latency(32'h0000_000F, first_only);
+    divide_latency(32'hF000_0000, last_only);
+    $display("tb_sfu: divide with lanes 0-3 took %0d cycles, with lanes 28-31 %0d", first_only,
+             last_only);
+    if (last_only >= first_only) begin
+      $error("a divide with only group 7 active is not faster than one with group 0 active");
+      errors++;
+    end
+  endtask
+
   initial begin
     load_vectors();
     errors = 0;
@@ -274,6 +349,7 @@ module tb_sfu;
       $error("writeback after the last instruction");
       errors++;
     end
+    check_group_skipping();
     $display("tb_sfu: %0d warps, %0d lanes checked, %0d dropped by the reset, %0d stall cycles",
              num_warps, checked_lanes, dropped, stall_cycles);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
