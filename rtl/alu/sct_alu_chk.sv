@@ -3,7 +3,7 @@ module sct_alu_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
 #(
-    parameter int unsigned MAX_HELD = 6  // instructions between input and writeback
+    parameter int unsigned MAX_HELD = 8  // instructions between input and writeback
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -1,4 +1,4 @@
-// Radix-2 divider for a whole warp, beside the main integer pipe.
+// Divide queue and radix-2 divider for whole warps, beside the main integer pipe.
 module sct_alu_div
   import sct_cfg_pkg::*;
   import sct_pkg::*;
@@ -29,71 +29,118 @@ module sct_alu_div
     input  logic       out_take_i
 );
 
+  localparam int unsigned DEPTH = 2;  // queued divides, besides the one in the divider
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned STEPS = 32;
   localparam int unsigned COUNT_W = $clog2(STEPS);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     DIV_IDLE,
-    DIV_HALF,
     DIV_RUN,
     DIV_FIX,
     DIV_DONE
   } div_state_e;
 
-  div_state_e                 state_q;
+  typedef struct packed {
+    alu_func_e  func;
+    lwarp_id_t  warp;
+    lane_mask_t mask;
+    reg_t       rd;
+    logic       rd_we;
+  } div_head_t;
+
+  // QUEUE
+  // An entry is claimed by beat 0 and complete after beat 1, which always follows it.
+  logic       [ DEPTH-1:0] used_q;
+  logic       [ DEPTH-1:0] full_q;
+  logic       [SLOT_W-1:0] write_q;
+  logic       [SLOT_W-1:0] read_q;
+  div_head_t  [ DEPTH-1:0] queue_head_q;
+
+  div_state_e              state_q;
+  logic                    accept;
+  logic                    start;
+
+  assign in_ready_o = in_beat_i || !used_q[write_q];
+  assign accept = in_valid_i && in_ready_o;
+  // The next queued divide starts in the cycle the finished one leaves, so a full queue
+  // never refuses a divide while the divider is free.
+  assign start = (state_q == DIV_IDLE || (state_q == DIV_DONE && out_take_i)) && full_q[read_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      used_q  <= '0;
+      full_q  <= '0;
+      write_q <= '0;
+      read_q  <= '0;
+    end else begin
+      if (accept && !in_beat_i) used_q[write_q] <= 1'b1;
+      if (accept && in_beat_i) begin
+        full_q[write_q] <= 1'b1;
+        write_q         <= write_q + 1'b1;
+      end
+      if (start) begin
+        used_q[read_q] <= 1'b0;
+        full_q[read_q] <= 1'b0;
+        read_q         <= read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && !in_beat_i) begin
+      queue_head_q[write_q].func  <= in_func_i;
+      queue_head_q[write_q].warp  <= in_warp_i;
+      queue_head_q[write_q].mask  <= in_mask_i;
+      queue_head_q[write_q].rd    <= in_rd_i;
+      queue_head_q[write_q].rd_we <= in_rd_we_i;
+    end
+  end
+
+  // SEQUENCE
   logic       [  COUNT_W-1:0] count_q;
-  alu_func_e                  func_q;
-  lwarp_id_t                  warp_q;
-  lane_mask_t                 mask_q;
-  reg_t                       rd_q;
-  logic                       rd_we_q;
+  div_head_t                  head_q;
   word_t      [WARP_SIZE-1:0] quo_q;  // dividend shifting out, quotient shifting in
   word_t      [WARP_SIZE-1:0] rem_q;
   word_t      [WARP_SIZE-1:0] divisor_q;
   lane_mask_t                 quo_neg_q;
   lane_mask_t                 rem_neg_q;
   lane_mask_t                 by_zero_q;
-
+  div_head_t                  next_head;
   logic                       signed_op;
   logic                       take_rem;
-  logic                       accept;
 
-  assign signed_op = in_func_i inside {ALU_DIV, ALU_REM};
-  assign take_rem = func_q inside {ALU_REM, ALU_REMU};
-  assign in_ready_o = (state_q == DIV_IDLE && !in_beat_i) || (state_q == DIV_HALF && in_beat_i);
-  assign accept = in_valid_i && in_ready_o;
+  assign next_head = queue_head_q[read_q];
+  assign signed_op = next_head.func inside {ALU_DIV, ALU_REM};
+  assign take_rem  = head_q.func inside {ALU_REM, ALU_REMU};
 
-  // SEQUENCE
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= DIV_IDLE;
       count_q <= '0;
     end else begin
       case (state_q)
-        DIV_IDLE: if (accept) state_q <= DIV_HALF;
-        DIV_HALF: begin
-          if (accept) state_q <= DIV_RUN;
+        DIV_IDLE: begin
+          if (start) state_q <= DIV_RUN;
           count_q <= '0;
         end
         DIV_RUN: begin
           count_q <= count_q + 1'b1;
           if (count_q == COUNT_W'(STEPS - 1)) state_q <= DIV_FIX;
         end
-        DIV_FIX:  state_q <= DIV_DONE;
-        DIV_DONE: if (out_take_i) state_q <= DIV_IDLE;
-        default:  state_q <= DIV_IDLE;
+        DIV_FIX: state_q <= DIV_DONE;
+        DIV_DONE: begin
+          if (start) state_q <= DIV_RUN;
+          else if (out_take_i) state_q <= DIV_IDLE;
+          count_q <= '0;
+        end
+        default: state_q <= DIV_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept && !in_beat_i) begin
-      func_q  <= in_func_i;
-      warp_q  <= in_warp_i;
-      mask_q  <= in_mask_i;
-      rd_q    <= in_rd_i;
-      rd_we_q <= in_rd_we_i;
-    end
+    if (start) head_q <= next_head;
   end
 
   // LANES
@@ -103,17 +150,19 @@ module sct_alu_div
     localparam int unsigned HALF = i / HALF_LANES;
     localparam int unsigned SLOT = i % HALF_LANES;
 
-    word_t        dividend;
-    word_t        divisor;
-    logic         dividend_neg;
-    logic         divisor_neg;
-    logic  [32:0] shifted;
-    logic  [32:0] trial;
-    word_t        chosen;
-    logic         negate;
+    word_t [DEPTH-1:0] queue_a_q;
+    word_t [DEPTH-1:0] queue_b_q;
+    word_t             dividend;
+    word_t             divisor;
+    logic              dividend_neg;
+    logic              divisor_neg;
+    logic  [     32:0] shifted;
+    logic  [     32:0] trial;
+    word_t             chosen;
+    logic              negate;
 
-    assign dividend = in_a_i[SLOT];
-    assign divisor = in_b_i[SLOT];
+    assign dividend = queue_a_q[read_q];
+    assign divisor = queue_b_q[read_q];
     assign dividend_neg = signed_op && dividend[31];
     assign divisor_neg = signed_op && divisor[31];
 
@@ -125,6 +174,13 @@ module sct_alu_div
 
     always_ff @(posedge clk_i) begin
       if (accept && in_beat_i == 1'(HALF)) begin
+        queue_a_q[write_q] <= in_a_i[SLOT];
+        queue_b_q[write_q] <= in_b_i[SLOT];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (start) begin
         quo_q[i]     <= dividend_neg ? -dividend : dividend;
         divisor_q[i] <= divisor_neg ? -divisor : divisor;
         rem_q[i]     <= '0;
@@ -147,10 +203,10 @@ module sct_alu_div
   end
 
   assign out_valid_o = state_q == DIV_DONE;
-  assign out_warp_o  = warp_q;
-  assign out_mask_o  = mask_q;
-  assign out_rd_o    = rd_q;
-  assign out_rd_we_o = rd_we_q;
+  assign out_warp_o  = head_q.warp;
+  assign out_mask_o  = head_q.mask;
+  assign out_rd_o    = head_q.rd;
+  assign out_rd_we_o = head_q.rd_we;
   assign out_data_o  = quo_q;
 
 endmodule
