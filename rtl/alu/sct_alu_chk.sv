@@ -42,31 +42,40 @@ module sct_alu_chk
     input logic trap_valid,
     input logic o_ctrl_q,
     input logic o_trapped_q,
-    input logic o_sent_q
+    input logic o_sent_q,
+    input logic div_take
 );
 
-  localparam int unsigned COUNT_W = $clog2(MAX_HELD + 2);
+  localparam int unsigned MAX_DIVIDES = 3;  // one in the divider, two queued
 
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
+  // HANDSHAKES
+  logic        open;
+  int unsigned in_flight;
+
+  sct_pipe_chk #(
+      .PIPE_W($bits({pipe_warp, pipe_uop, pipe_pc, pipe_mask, pipe_a, pipe_b})),
+      .WB_W($bits({wb_warp, wb_rd, wb_rd_we, wb_mask, wb_data, wb_fcsr_we, wb_fcsr})),
+      .MAX_IN_FLIGHT(MAX_HELD)
+  ) u_pipe_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pipe_valid (pipe_valid),
+      .pipe_ready (pipe_ready),
+      .pipe_beat  (pipe_beat),
+      .pipe_fields({pipe_warp, pipe_uop, pipe_pc, pipe_mask, pipe_a, pipe_b}),
+      .wb_valid   (wb_valid),
+      .wb_ready   (wb_ready),
+      .wb_last    (wb_last),
+      .wb_fields  ({wb_warp, wb_rd, wb_rd_we, wb_mask, wb_data, wb_fcsr_we, wb_fcsr}),
+      .open_o     (open),
+      .in_flight_o(in_flight)
+  );
+
   // Wide values are compared against explicit copies of the previous cycle.
-  logic [$bits(
-pipe_beat
-)+$bits(
-lwarp_id_t
-)+$bits(
-uop_t
-)+$bits(
-word_t
-)+$bits(
-lane_mask_t
-)+
-         2*$bits(
-half_data_t
-)-1:0] pipe_fields;
-  logic [$bits(lwarp_id_t)+$bits(reg_t)+1+$bits(lane_mask_t)+$bits(warp_data_t)+10-1:0] wb_fields;
   logic [$bits(
 lwarp_id_t
 )+$bits(
@@ -76,33 +85,15 @@ lane_mask_t
 )+$bits(
 warp_data_t
 )-1:0] branch_fields;
-
-  assign pipe_fields = {pipe_beat, pipe_warp, pipe_uop, pipe_pc, pipe_mask, pipe_a, pipe_b};
-  assign wb_fields = {wb_warp, wb_rd, wb_rd_we, wb_mask, wb_data, wb_last, wb_fcsr_we, wb_fcsr};
-  assign branch_fields = {branch_warp, branch_kind, branch_taken, branch_target};
-
-  logic                            pipe_held_q;
-  logic                            wb_held_q;
-  logic                            branch_held_q;
-  logic [  $bits(pipe_fields)-1:0] pipe_fields_q;
-  logic [    $bits(wb_fields)-1:0] wb_fields_q;
+  logic branch_held_q;
   logic [$bits(branch_fields)-1:0] branch_fields_q;
 
+  assign branch_fields = {branch_warp, branch_kind, branch_taken, branch_target};
+
   always_ff @(posedge clk_i) begin
-    pipe_held_q     <= rst_ni && pipe_valid && !pipe_ready;
-    wb_held_q       <= rst_ni && wb_valid && !wb_ready;
     branch_held_q   <= rst_ni && branch_valid && !branch_ready;
-    pipe_fields_q   <= pipe_fields;
-    wb_fields_q     <= wb_fields;
     branch_fields_q <= branch_fields;
   end
-
-  // HANDSHAKES
-  a_pipe_held :
-  assert property (pipe_held_q |-> pipe_valid && pipe_fields == pipe_fields_q);
-
-  a_wb_held :
-  assert property (wb_held_q |-> wb_valid && wb_fields == wb_fields_q);
 
   a_branch_held :
   assert property (branch_held_q |-> branch_valid && branch_fields == branch_fields_q);
@@ -110,42 +101,75 @@ warp_data_t
   a_trap_strobe :
   assert property (trap_valid |=> !trap_valid);
 
-  // BEAT ORDER
-  logic next_beat_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) next_beat_q <= 1'b0;
-    else if (pipe_valid && pipe_ready) next_beat_q <= !pipe_beat;
-  end
-
-  a_beat_order :
-  assert property (pipe_valid && pipe_ready |-> pipe_beat == next_beat_q);
-
-  // ONE WRITEBACK PER INSTRUCTION
-  logic [COUNT_W-1:0] held_q;
-  logic               enter;
-  logic               leave;
-
-  assign enter = pipe_valid && pipe_ready && pipe_beat;
-  assign leave = wb_valid && wb_ready;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) held_q <= '0;
-    else held_q <= held_q + COUNT_W'(enter) - COUNT_W'(leave);
-  end
-
-  a_wb_after_input :
-  assert property (leave |-> held_q != '0 || enter);
-
-  a_held_bounded :
-  assert property (held_q <= COUNT_W'(MAX_HELD));
-
-  a_wb_last :
-  assert property (wb_valid |-> wb_last);
-
   // A control instruction retires only after its transfer, unless it trapped.
   a_ctrl_order :
   assert property (wb_valid && o_ctrl_q |-> o_sent_q || o_trapped_q);
+
+  // DIVIDES
+  alu_func_e                    func;
+  logic                         fire;
+  logic                         divide;
+  logic                         signed_divide;
+  int unsigned                  divides_q;
+  logic        [HALF_LANES-1:0] active;
+  logic        [HALF_LANES-1:0] by_zero;
+  logic        [HALF_LANES-1:0] overflow;
+
+  assign func = alu_func_e'(pipe_uop.func);
+  assign fire = pipe_valid && pipe_ready;
+  assign divide = func inside {ALU_DIV, ALU_DIVU, ALU_REM, ALU_REMU};
+  assign signed_divide = func inside {ALU_DIV, ALU_REM};
+  assign active = pipe_beat ? pipe_mask[WARP_SIZE-1:HALF_LANES] : pipe_mask[HALF_LANES-1:0];
+
+  for (genvar l = 0; l < HALF_LANES; l++) begin : g_lane
+    assign by_zero[l]  = pipe_b[l] == '0;
+    assign overflow[l] = pipe_a[l] == 32'h8000_0000 && pipe_b[l] == '1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) divides_q <= 0;
+    else divides_q <= divides_q + ((fire && pipe_beat && divide) ? 1 : 0) - (div_take ? 1 : 0);
+  end
+
+  a_divides_bounded :
+  assert property (divides_q <= MAX_DIVIDES)
+  else $error("more divides outstanding than the divider and its queue hold");
+
+  // A divide is refused only while the divider and both queue entries are taken.
+  a_divide_refused_full :
+  assert property (pipe_valid && !pipe_ready && divide && !pipe_beat |-> divides_q == MAX_DIVIDES)
+  else $error("divide refused with room in the divide queue");
+
+  // COVER POINTS
+  c_vote_all :
+  cover property (fire && func == ALU_VOTE_ALL);
+
+  c_vote_any :
+  cover property (fire && func == ALU_VOTE_ANY);
+
+  c_vote_uniform :
+  cover property (fire && func == ALU_VOTE_UNI);
+
+  c_ballot :
+  cover property (fire && func == ALU_BALLOT);
+
+  c_shuffle_index :
+  cover property (fire && func == ALU_SHFL_IDX);
+
+  c_shuffle_up :
+  cover property (fire && func == ALU_SHFL_UP);
+
+  c_shuffle_down :
+  cover property (fire && func == ALU_SHFL_DN);
+
+  c_shuffle_xor :
+  cover property (fire && func == ALU_SHFL_XOR);
+
+  c_divide_by_zero :
+  cover property (fire && divide && |(active & by_zero));
+
+  c_divide_overflow :
+  cover property (fire && signed_divide && |(active & overflow));
 
 endmodule
 
@@ -180,5 +204,6 @@ bind sct_alu sct_alu_chk u_sct_alu_chk (
     .trap_valid   (trap.valid),
     .o_ctrl_q     (o_ctrl_q),
     .o_trapped_q  (o_trapped_q),
-    .o_sent_q     (o_sent_q)
+    .o_sent_q     (o_sent_q),
+    .div_take     (div_take)
 );

@@ -1,7 +1,8 @@
-// Handshake and writeback-count assertions of the FMA pipe.
+// Handshake assertions and cover points of the FMA pipe.
 module sct_fma_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
+  import sct_fp_pkg::*;
 #(
     parameter int unsigned MAX_IN_FLIGHT = 3  // five stages hold at most three instructions
 ) (
@@ -27,88 +28,174 @@ module sct_fma_chk
     input logic       [4:0] wb_fflags
 );
 
-  logic pipe_fire;
-  logic wb_fire;
-  logic expect_beat_q;
-  int unsigned in_flight_q;
+  localparam int unsigned FUNC_SLOTS = 4;
 
-  assign pipe_fire = pipe_valid && pipe_ready;
-  assign wb_fire   = wb_valid && wb_ready;
+  // HANDSHAKES
+  logic        open;
+  int unsigned in_flight;
+
+  sct_pipe_chk #(
+      .PIPE_W($bits({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c})),
+      .WB_W($bits({wb_warp, wb_rd, wb_mask, wb_data, wb_fflags})),
+      .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
+  ) u_pipe_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pipe_valid (pipe_valid),
+      .pipe_ready (pipe_ready),
+      .pipe_beat  (pipe_beat),
+      .pipe_fields({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c}),
+      .wb_valid   (wb_valid),
+      .wb_ready   (wb_ready),
+      .wb_last    (wb_last),
+      .wb_fields  ({wb_warp, wb_rd, wb_mask, wb_data, wb_fflags}),
+      .open_o     (open),
+      .in_flight_o(in_flight)
+  );
+
+  // INPUT CLASSES
+  fma_func_e                  func;
+  logic                       fire;
+  logic      [           2:0] rm;
+  logic                       rounds;
+  logic                       arith;
+  logic                       adds;
+  logic                       muls;
+  logic      [HALF_LANES-1:0] active;
+  logic      [HALF_LANES-1:0] sub_in;
+  logic      [HALF_LANES-1:0] qnan_in;
+  logic      [HALF_LANES-1:0] snan_in;
+  logic      [HALF_LANES-1:0] inf_in;
+  logic      [HALF_LANES-1:0] zero_times_inf;
+  logic      [HALF_LANES-1:0] inf_cancel;
+  logic      [HALF_LANES-1:0] cvt_range;
+
+  assign func   = fma_func_e'(pipe_uop.func);
+  assign fire   = pipe_valid && pipe_ready;
+  assign rm     = (pipe_uop.rm == RM_DYN) ? pipe_fcsr[7:5] : pipe_uop.rm;
+  assign arith  = func inside {[FMA_FMADD : FMA_FMUL]};
+  assign adds   = func inside {FMA_FADD, FMA_FSUB};
+  assign muls   = arith && !adds;
+  assign rounds = arith || func inside {[FMA_FCVT_WS : FMA_FCVT_SWU]};
+  assign active = pipe_beat ? pipe_mask[WARP_SIZE-1:HALF_LANES] : pipe_mask[HALF_LANES-1:0];
+
+  for (genvar l = 0; l < HALF_LANES; l++) begin : g_class
+    fp_class_t a;
+    fp_class_t b;
+    fp_class_t c;
+    logic      c_used;
+    logic      b_sign;
+
+    assign a = classify(pipe_a[l]);
+    assign b = classify(pipe_b[l]);
+    assign c = classify(pipe_c[l]);
+    assign c_used = func inside {[FMA_FMADD : FMA_FNMADD]};
+    assign b_sign = pipe_b[l][31] ^ (func == FMA_FSUB);
+
+    assign sub_in[l] = arith && (a.subnormal || b.subnormal || (c_used && c.subnormal));
+    assign qnan_in[l] = arith && (a.qnan || b.qnan || (c_used && c.qnan));
+    assign snan_in[l] = arith && (a.snan || b.snan || (c_used && c.snan));
+    assign inf_in[l] = arith && (a.infinity || b.infinity || (c_used && c.infinity));
+    assign zero_times_inf[l] = muls && ((a.zero && b.infinity) || (a.infinity && b.zero));
+    assign inf_cancel[l] = adds && a.infinity && b.infinity && (pipe_a[l][31] != b_sign);
+    assign cvt_range[l] = func inside {FMA_FCVT_WS, FMA_FCVT_WUS} &&
+        (a.qnan || a.snan || a.infinity || (exponent(
+        pipe_a[l]
+    ) >= 8'd158));
+  end
+
+  // RESULT CLASSES
+  // The pipe keeps order, so the function of each writeback is the oldest one queued here.
+  fma_func_e  [FUNC_SLOTS-1:0] func_q;
+  logic       [           1:0] func_head_q;
+  logic       [           1:0] func_tail_q;
+  fma_func_e                   wb_func;
+  lane_mask_t                  sub_out;
+  lane_mask_t                  zero_out;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      expect_beat_q <= 1'b0;
-      in_flight_q   <= 0;
+      func_head_q <= '0;
+      func_tail_q <= '0;
     end else begin
-      if (pipe_fire) expect_beat_q <= !pipe_beat;
-      in_flight_q <= in_flight_q + ((pipe_fire && pipe_beat) ? 1 : 0) - (wb_fire ? 1 : 0);
+      if (fire && pipe_beat) func_tail_q <= func_tail_q + 1'b1;
+      if (wb_valid && wb_ready) func_head_q <= func_head_q + 1'b1;
     end
   end
 
-  // INPUT HANDSHAKE
-  a_pipe_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid && !pipe_ready |=> pipe_valid)
-  else $error("pipe valid dropped before ready");
+  always_ff @(posedge clk_i) begin
+    if (fire && pipe_beat) func_q[func_tail_q] <= func;
+  end
 
-  a_pipe_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid && !pipe_ready |=> $stable(
-      pipe_beat
-  ) && $stable(
-      pipe_warp
-  ) && $stable(
-      pipe_uop
-  ) && $stable(
-      pipe_mask
-  ) && $stable(
-      pipe_fcsr
-  ) && $stable(
-      pipe_a
-  ) && $stable(
-      pipe_b
-  ) && $stable(
-      pipe_c
-  ))
-  else $error("pipe payload changed before ready");
+  assign wb_func = func_q[func_head_q];
 
-  a_beat_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_fire |-> pipe_beat == expect_beat_q)
-  else $error("beats out of order");
+  for (genvar l = 0; l < WARP_SIZE; l++) begin : g_out
+    fp_class_t result;
 
-  a_no_accept_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !pipe_ready)
-  else $error("pipe accepts a beat in reset");
+    assign result = classify(wb_data[l]);
+    assign sub_out[l] = wb_mask[l] && result.subnormal;
+    assign zero_out[l] = wb_mask[l] && result.zero;
+  end
 
-  // WRITEBACK HANDSHAKE
-  a_wb_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && !wb_ready |=> wb_valid)
-  else $error("writeback valid dropped before ready");
+  // COVER POINTS
+  c_rm_rne :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && rm == RM_RNE);
 
-  a_wb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && !wb_ready |=> $stable(
-      wb_warp
-  ) && $stable(
-      wb_rd
-  ) && $stable(
-      wb_mask
-  ) && $stable(
-      wb_data
-  ) && $stable(
-      wb_fflags
-  ))
-  else $error("writeback payload changed before ready");
+  c_rm_rtz :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && rm == RM_RTZ);
 
-  a_wb_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> wb_last)
-  else $error("writeback without last");
+  c_rm_rdn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && rm == RM_RDN);
 
-  // ONE WRITEBACK PER INSTRUCTION
-  a_no_extra_wb :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> in_flight_q != 0)
-  else $error("writeback with no instruction in flight");
+  c_rm_rup :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && rm == RM_RUP);
 
-  a_in_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= MAX_IN_FLIGHT)
-  else $error("more instructions in flight than the stages hold");
+  c_rm_rmm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && rm == RM_RMM);
+
+  c_rm_dynamic :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && rounds && pipe_uop.rm == RM_DYN);
+
+  c_subnormal_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & sub_in));
+
+  c_subnormal_out :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_valid && wb_ready && wb_func inside {[FMA_FMADD : FMA_FMUL]} && |sub_out);
+
+  c_quiet_nan_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & qnan_in));
+
+  c_signaling_nan_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & snan_in));
+
+  c_infinity_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & inf_in));
+
+  c_zero_times_infinity :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & zero_times_inf));
+
+  c_infinity_cancel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & inf_cancel));
+
+  c_convert_out_of_range :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & cvt_range));
+
+  c_exact_zero_sum :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_valid && wb_ready && wb_func inside {FMA_FADD, FMA_FSUB} && |zero_out);
+
+  c_flag_invalid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_NV]);
+
+  c_flag_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_OF]);
+
+  c_flag_underflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_UF]);
+
+  c_flag_inexact :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_NX]);
 
 endmodule
 

@@ -1,7 +1,8 @@
-// Handshake, busy and writeback-count assertions of the SFU.
+// Handshake and busy assertions and cover points of the SFU.
 module sct_sfu_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
+  import sct_fp_pkg::*;
 #(
     parameter int unsigned MAX_IN_FLIGHT = 5  // input buffer and instruction queue
 ) (
@@ -28,93 +29,194 @@ module sct_sfu_chk
     input logic             sfu_busy
 );
 
-  logic pipe_fire;
-  logic wb_fire;
-  logic expect_beat_q;
-  int unsigned in_flight_q;
+  localparam int unsigned FUNC_SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(FUNC_SLOTS);
 
-  assign pipe_fire = pipe_valid && pipe_ready;
-  assign wb_fire   = wb_valid && wb_ready;
+  // HANDSHAKES
+  logic        open;
+  int unsigned in_flight;
+
+  sct_pipe_chk #(
+      .PIPE_W($bits({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c})),
+      .WB_W($bits({wb_warp, wb_rd, wb_mask, wb_data, wb_fflags})),
+      .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
+  ) u_pipe_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pipe_valid (pipe_valid),
+      .pipe_ready (pipe_ready),
+      .pipe_beat  (pipe_beat),
+      .pipe_fields({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c}),
+      .wb_valid   (wb_valid),
+      .wb_ready   (wb_ready),
+      .wb_last    (wb_last),
+      .wb_fields  ({wb_warp, wb_rd, wb_mask, wb_data, wb_fflags}),
+      .open_o     (open),
+      .in_flight_o(in_flight)
+  );
+
+  a_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sfu_busy == (open || in_flight != 0))
+  else $error("sfu_busy does not match the instructions held");
+
+  // INPUT CLASSES
+  sfu_func_e                  func;
+  logic                       fire;
+  logic      [           2:0] rm;
+  logic                       exact;
+  logic      [HALF_LANES-1:0] active;
+  logic      [HALF_LANES-1:0] sub_in;
+  logic      [HALF_LANES-1:0] nan_in;
+  logic      [HALF_LANES-1:0] snan_in;
+  logic      [HALF_LANES-1:0] inf_in;
+  logic      [HALF_LANES-1:0] by_zero;
+  logic      [HALF_LANES-1:0] zero_by_zero;
+  logic      [HALF_LANES-1:0] inf_by_inf;
+  logic      [HALF_LANES-1:0] root_negative;
+  logic      [HALF_LANES-1:0] root_minus_zero;
+  logic      [HALF_LANES-1:0] approx_zero;
+  logic      [HALF_LANES-1:0] approx_negative;
+  logic      [HALF_LANES-1:0] approx_inf;
+
+  assign func   = sfu_func_e'(pipe_uop.func);
+  assign fire   = pipe_valid && pipe_ready;
+  assign rm     = (pipe_uop.rm == RM_DYN) ? pipe_fcsr[7:5] : pipe_uop.rm;
+  assign exact  = func inside {SFU_FDIV, SFU_FSQRT};
+  assign active = pipe_beat ? pipe_mask[WARP_SIZE-1:HALF_LANES] : pipe_mask[HALF_LANES-1:0];
+
+  for (genvar l = 0; l < HALF_LANES; l++) begin : g_class
+    fp_class_t a;
+    fp_class_t b;
+    logic      b_used;
+    logic      a_sign;
+
+    assign a = classify(pipe_a[l]);
+    assign b = classify(pipe_b[l]);
+    assign b_used = func == SFU_FDIV;
+    assign a_sign = pipe_a[l][31];
+
+    assign sub_in[l] = a.subnormal || (b_used && b.subnormal);
+    assign nan_in[l] = a.qnan || (b_used && b.qnan);
+    assign snan_in[l] = a.snan || (b_used && b.snan);
+    assign inf_in[l] = a.infinity || (b_used && b.infinity);
+    assign by_zero[l] = b_used && b.zero && (a.normal || a.subnormal);
+    assign zero_by_zero[l] = b_used && a.zero && b.zero;
+    assign inf_by_inf[l] = b_used && a.infinity && b.infinity;
+    assign root_negative[l] = func == SFU_FSQRT && a_sign && !a.zero && !a.qnan && !a.snan;
+    assign root_minus_zero[l] = func == SFU_FSQRT && a_sign && a.zero;
+    assign approx_zero[l] = !exact && a.zero;
+    assign approx_negative[l] = func inside {SFU_RSQ, SFU_LOG2} && a_sign && !a.zero &&
+        !a.qnan && !a.snan;
+    assign approx_inf[l] = !exact && a.infinity;
+  end
+
+  // RESULT CLASSES
+  // Results leave in order, so the function of each writeback is the oldest one queued here.
+  sfu_func_e  [FUNC_SLOTS-1:0] func_q;
+  logic       [    SLOT_W-1:0] func_head_q;
+  logic       [    SLOT_W-1:0] func_tail_q;
+  sfu_func_e                   wb_func;
+  lane_mask_t                  sub_out;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      expect_beat_q <= 1'b0;
-      in_flight_q   <= 0;
+      func_head_q <= '0;
+      func_tail_q <= '0;
     end else begin
-      if (pipe_fire) expect_beat_q <= !pipe_beat;
-      in_flight_q <= in_flight_q + ((pipe_fire && pipe_beat) ? 1 : 0) - (wb_fire ? 1 : 0);
+      if (fire && pipe_beat) func_tail_q <= func_tail_q + 1'b1;
+      if (wb_valid && wb_ready) func_head_q <= func_head_q + 1'b1;
     end
   end
 
-  // INPUT HANDSHAKE
-  a_pipe_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid && !pipe_ready |=> pipe_valid)
-  else $error("pipe valid dropped before ready");
+  always_ff @(posedge clk_i) begin
+    if (fire && pipe_beat) func_q[func_tail_q] <= func;
+  end
 
-  a_pipe_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid && !pipe_ready |=> $stable(
-      pipe_beat
-  ) && $stable(
-      pipe_warp
-  ) && $stable(
-      pipe_uop
-  ) && $stable(
-      pipe_mask
-  ) && $stable(
-      pipe_fcsr
-  ) && $stable(
-      pipe_a
-  ) && $stable(
-      pipe_b
-  ) && $stable(
-      pipe_c
-  ))
-  else $error("pipe payload changed before ready");
+  assign wb_func = func_q[func_head_q];
 
-  a_beat_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_fire |-> pipe_beat == expect_beat_q)
-  else $error("beats out of order");
+  for (genvar l = 0; l < WARP_SIZE; l++) begin : g_out
+    fp_class_t result;
 
-  a_no_accept_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !pipe_ready)
-  else $error("pipe accepts a beat in reset");
+    assign result = classify(wb_data[l]);
+    assign sub_out[l] = wb_mask[l] && result.subnormal;
+  end
 
-  // WRITEBACK HANDSHAKE
-  a_wb_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && !wb_ready |=> wb_valid)
-  else $error("writeback valid dropped before ready");
+  // COVER POINTS
+  c_rm_rne :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && rm == RM_RNE);
 
-  a_wb_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && !wb_ready |=> $stable(
-      wb_warp
-  ) && $stable(
-      wb_rd
-  ) && $stable(
-      wb_mask
-  ) && $stable(
-      wb_data
-  ) && $stable(
-      wb_fflags
-  ))
-  else $error("writeback payload changed before ready");
+  c_rm_rtz :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && rm == RM_RTZ);
 
-  a_wb_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> wb_last)
-  else $error("writeback without last");
+  c_rm_rdn :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && rm == RM_RDN);
 
-  a_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sfu_busy == (expect_beat_q || in_flight_q != 0))
-  else $error("sfu_busy does not match the instructions held");
+  c_rm_rup :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && rm == RM_RUP);
 
-  // ONE WRITEBACK PER INSTRUCTION
-  a_no_extra_wb :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid |-> in_flight_q != 0)
-  else $error("writeback with no instruction in flight");
+  c_rm_rmm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && rm == RM_RMM);
 
-  a_in_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= MAX_IN_FLIGHT)
-  else $error("more instructions in flight than the unit holds");
+  c_rm_dynamic :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && pipe_uop.rm == RM_DYN);
+
+  c_subnormal_in_exact :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && |(active & sub_in));
+
+  c_subnormal_in_approx :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && !exact && |(active & sub_in));
+
+  c_subnormal_out :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_valid && wb_ready && wb_func inside {SFU_FDIV, SFU_FSQRT} && |sub_out);
+
+  c_quiet_nan_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & nan_in));
+
+  c_signaling_nan_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & snan_in));
+
+  c_infinity_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && exact && |(active & inf_in));
+
+  c_divide_by_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & by_zero));
+
+  c_zero_by_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & zero_by_zero));
+
+  c_infinity_by_infinity :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & inf_by_inf));
+
+  c_root_of_negative :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & root_negative));
+
+  c_root_of_minus_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & root_minus_zero));
+
+  c_approx_zero_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & approx_zero));
+
+  c_approx_negative_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & approx_negative));
+
+  c_approx_infinity_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fire && |(active & approx_inf));
+
+  c_flag_invalid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_NV]);
+
+  c_flag_divide_by_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_DZ]);
+
+  c_flag_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_OF]);
+
+  c_flag_underflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_UF]);
+
+  c_flag_inexact :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wb_valid && wb_ready && wb_fflags[FLAG_NX]);
 
 endmodule
 

@@ -6,5 +6,6 @@ rtl/if/sct_perf_part_if.sv
 rtl/fma/sct_fp_pkg.sv
 rtl/fma/sct_fma_lane.sv
 rtl/fma/sct_fma.sv
+rtl/common/sct_pipe_chk.sv
 rtl/fma/sct_fma_chk.sv
 dv/unit/fma/tb_fma.sv
