@@ -101,43 +101,76 @@ module sct_sfu_divsqrt
     end
   end
 
-  // ONE RESTORING STEP
+  // TWO RESTORING STEPS
   // Division compares the partial remainder with the divisor and doubles it.
   // Square root brings down two radicand bits and compares with 4q + 1.
+  // The second step is computed for both outcomes of the first at once, so only one
+  // subtraction lies on the path. Its remainder after a successful first step is
+  // (P - T) mod 2^REM_W, and its difference P - T - trial is taken as a three-input sum
+  // whose bit REM_W is corrected by the borrow of P - T. Both are bit for bit the values
+  // of two steps in sequence.
   typedef struct packed {
     logic [REM_W-1:0]      rem;
     logic [ROOT_W-1:0]     root;
     logic [RADICAND_W-1:0] radicand;
   } step_t;
 
-  function automatic step_t recur(input step_t in, input logic is_sqrt,
-                                  input logic [MANT_W-1:0] divisor);
+  function automatic step_t recur2(input step_t in, input logic is_sqrt,
+                                   input logic [MANT_W-1:0] divisor);
     step_t out;
-    logic [REM_W-1:0] partial;
+    logic [REM_W-1:0] partial;  // first step
     logic [REM_W-1:0] trial;
     logic [REM_W:0] diff;
+    logic [REM_W-1:0] shifted;  // second step after a failed first step (P)
+    logic [REM_W-1:0] taken;  // what a successful first step removes from P (T)
+    logic [REM_W-1:0] trial_fail;
+    logic [REM_W-1:0] trial_pass;
+    logic [REM_W:0] diff_fail;
+    logic [REM_W:0] shifted_less;  // P - T
+    logic [REM_W+1:0] diff_pass_sum;  // P - T - trial
+    logic [REM_W:0] diff_pass;
+    logic first;
+    logic second;
+    logic [REM_W-1:0] rem;
+
     if (is_sqrt) begin
       partial = {in.rem[REM_W-3:0], in.radicand[RADICAND_W-1-:2]};
-      trial   = REM_W'({in.root, 2'b01});
+      trial = REM_W'({in.root, 2'b01});
+      shifted = {partial[REM_W-3:0], in.radicand[RADICAND_W-3-:2]};
+      taken = {trial[REM_W-3:0], 2'b00};
+      trial_fail = REM_W'({in.root[ROOT_W-2:0], 3'b001});
+      trial_pass = REM_W'({in.root[ROOT_W-2:0], 3'b101});
     end else begin
       partial = in.rem;
-      trial   = REM_W'(divisor);
+      trial = REM_W'(divisor);
+      shifted = {partial[REM_W-2:0], 1'b0};
+      taken = {trial[REM_W-2:0], 1'b0};
+      trial_fail = trial;
+      trial_pass = trial;
     end
+
     diff = {1'b0, partial} - {1'b0, trial};
-    out.radicand = in.radicand << 2;
-    out.root = {in.root[ROOT_W-2:0], !diff[REM_W]};
-    if (is_sqrt) out.rem = diff[REM_W] ? partial : diff[REM_W-1:0];
-    else out.rem = (diff[REM_W] ? partial : diff[REM_W-1:0]) << 1;
+    diff_fail = {1'b0, shifted} - {1'b0, trial_fail};
+    shifted_less = {1'b0, shifted} - {1'b0, taken};
+    diff_pass_sum = {2'b00, shifted} - {2'b00, taken} - {2'b00, trial_pass};
+    diff_pass = {diff_pass_sum[REM_W] ^ shifted_less[REM_W], diff_pass_sum[REM_W-1:0]};
+
+    first = !diff[REM_W];
+    second = first ? !diff_pass[REM_W] : !diff_fail[REM_W];
+    if (first) rem = second ? diff_pass[REM_W-1:0] : shifted_less[REM_W-1:0];
+    else rem = second ? diff_fail[REM_W-1:0] : shifted;
+
+    out.radicand = in.radicand << 4;
+    out.root = {in.root[ROOT_W-3:0], first, second};
+    out.rem = is_sqrt ? rem : {rem[REM_W-2:0], 1'b0};
     return out;
   endfunction
 
   step_t step_in;
-  step_t step_mid;
   step_t step_out;
 
   assign step_in  = '{rem: rem_q, root: root_q, radicand: radicand_q};
-  assign step_mid = recur(step_in, sqrt_q, mant_b_q);
-  assign step_out = recur(step_mid, sqrt_q, mant_b_q);
+  assign step_out = recur2(step_in, sqrt_q, mant_b_q);
 
   // SETUP
   logic [4:0] zeros_a;
