@@ -438,6 +438,7 @@ module sct_fma_lane
   logic underflow_deep;
   logic [LZC_W-1:0] norm_shift;
   logic [FIELD_W-1:0] normalized;
+  logic normalized_top;
   /* verilator lint_off UNUSEDSIGNAL */
   // A normal result has a positive exponent below 2^10.
   sexp_t exp_unclamped;
@@ -451,7 +452,12 @@ module sct_fma_lane
     else if (norm_limit < sexp_t'(zeros)) norm_shift = LZC_W'(norm_limit);
     else norm_shift = zeros;
     normalized = s3_magnitude_q << norm_shift;
-    exp_unclamped = norm_limit + 1 - sexp_t'(norm_shift);
+
+    // The leading bit and exponent come from the count, not from the shifted field, so the
+    // exponent does not wait for the shifter.
+    normalized_top = underflow_deep ? s3_magnitude_q[FIELD_W-1] :
+        (s3_magnitude_q != '0) && (norm_limit >= sexp_t'(zeros));
+    exp_unclamped = underflow_deep ? norm_limit + 1 : norm_limit + 1 - sexp_t'(zeros);
   end
 
   localparam logic [INT_W:0] INT_MAX_MAG = 33'h0_7FFF_FFFF;
@@ -497,7 +503,7 @@ module sct_fma_lane
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       s4_normalized_q <= normalized;
-      s4_exp_q <= normalized[FIELD_W-1] ? REXP_W'(exp_unclamped) : '0;
+      s4_exp_q <= normalized_top ? REXP_W'(exp_unclamped) : '0;
       s4_deep_q <= underflow_deep;
       s4_zero_q <= s3_magnitude_q == '0;
       s4_sign_q <= (s3_magnitude_q == '0) ? s3_zero_sign_q : s3_sign_q;
