@@ -130,7 +130,11 @@ about 36 cycles in the divider.
   it keeps flowing through the main pipe.
 - A further divide, with both entries taken, waits at the ALU input until the divider starts
   the oldest queued divide. The instructions behind it wait as well, because the pipe input
-  holds one instruction at a time.
+  holds one instruction at a time. Collector units that finish an ALU instruction meanwhile keep
+  it, so after a few issues every unit is busy and the partition issues nothing until the divide
+  enters the queue. One warp can cause this alone, because its scoreboard allows six independent
+  divides in flight. Holding divides at issue while the queue is full would remove the stall,
+  but the ALU gives the scheduler no signal for it today.
 - The divider and the main pipe share the output register. A finished divide takes it ahead of
   the main pipe, which holds in its join register for that cycle. The main pipe therefore
   loses at most one writeback slot per divide.
@@ -224,4 +228,6 @@ consumers in one cycle:
 - the cache tags and valid bits (a lookup and an invalidation can meet in one cycle);
 - the warp context table in dispatch (5,280 bits in the Large build), which the ALUs and the LSU
   read for any warp at once;
-- the per-warp thread state masks and convergence barriers, which selection reads whole.
+- the per-warp thread state masks and convergence barriers, which selection reads whole;
+- the ALU's divide queue (two entries of 2,048 operand bits and a head, about 4,200 bits), which
+  each beat writes by halves and the divider reads whole in one cycle.
