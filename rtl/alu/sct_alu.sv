@@ -110,7 +110,8 @@ module sct_alu
     logic signed [16:0] b_high;
     logic signed [16:0] a_low;
     logic signed [16:0] b_low;
-    logic signed [34:0] cross_sum;
+    logic        [63:0] cross_a_wide;
+    logic        [63:0] cross_b_wide;
     logic        [63:0] product;
 
     assign a_high = {sign_a && r1_lanes_q[i].a[31], r1_lanes_q[i].a[31:16]};
@@ -123,9 +124,12 @@ module sct_alu
     assign r1_partial[i].cross_b = a_high * b_low;
     assign r1_partial[i].high = a_high * b_high;
 
-    // The high and low products do not overlap, so only the cross terms need adders.
-    assign cross_sum = r2_partial_q[i].cross_a + r2_partial_q[i].cross_b;
-    assign product = {r2_partial_q[i].high[31:0], r2_partial_q[i].low} + (64'(cross_sum) << 16);
+    // The high and low products do not overlap. Both cross terms go into one three-input sum,
+    // so the stage holds a single carry chain.
+    assign cross_a_wide = {{30{r2_partial_q[i].cross_a[33]}}, r2_partial_q[i].cross_a};
+    assign cross_b_wide = {{30{r2_partial_q[i].cross_b[33]}}, r2_partial_q[i].cross_b};
+    assign product = {r2_partial_q[i].high[31:0], r2_partial_q[i].low} + (cross_a_wide << 16) +
+        (cross_b_wide << 16);
 
     always_comb begin
       r2_lanes[i] = r2_lanes_q[i];
