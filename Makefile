@@ -16,7 +16,7 @@ KNOWN_ISSUES := dv/known_issues.txt
 # Tool-specific targets: elab, synthesis and the second simulator.
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants coverage formal formal-long model clean
+.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants coverage formal formal-long equiv model clean
 
 all: ci
 
@@ -80,6 +80,16 @@ formal-run:
 	  echo "formal $$folder $$task"; \
 	  (cd formal/$$folder && $(SBY) -f -d $$work $$sby_file $$task) > $$work.log 2>&1 || { tail -20 $$work.log; exit 1; }; \
 	  grep -q "DONE (PASS" $$work.log || { tail -20 $$work.log; exit 1; }; \
+	done
+
+# MUTANT EQUIVALENCE (outside CI)
+# Each entry is <mutant>:<eqy file>; only a finished proof passes.
+EQUIV_JOBS := M24:formal/equiv/sfu.eqy
+
+equiv:
+	@for job in $(EQUIV_JOBS); do \
+	  $(PYTHON) formal/equiv/run_equiv.py --mutant $${job%%:*} --config $${job#*:} \
+	    --build $(abspath $(BUILD))/equiv --jobs 2 || exit 1; \
 	done
 
 # PROTOCOL MODELS (outside CI)
