@@ -3,7 +3,9 @@ Design review
 
 The plan of the core was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported each fault with
-the case that shows it. A second review of the plan followed later with the same rules. The
+the case that shows it. A second review of the plan followed later with the same rules, and
+each later change of the architecture (the full-warp LSU input, the divide queue of the integer
+pipe) was reviewed the same way, by a reviewer who had only the requirements and the change. The
 table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -167,3 +169,30 @@ not exist yet says so.
      - A warp that has been ready and passed over for a fixed number of cycles gets priority for
        the next issue and the next free collector unit.
      - Scheduler unit test (starvation); top-level test ``starvation``.
+   * - DR-21
+     - One warp issues four independent divides. The first runs in the divider and two fill the
+       divide queue, so the fourth waits at the ALU input for about 32 cycles. ALU instructions
+       finish collection behind it, the four collector units fill, and the partition issues
+       nothing, FMA and memory work included.
+     - medium
+     - Not fixed. The scheduler needs a divide credit from the ALU so that it holds a divide at
+       issue while the queue is full. The stall is written in the microarchitecture notes and
+       listed as a known issue.
+     - Top-level tests ``div_alu`` and ``div_alu_large`` (fail, listed as known issues).
+   * - DR-22
+     - The divide queue holds about 4,200 bits of operands in flops, over the macro threshold,
+       and was not among the arrays held in flops.
+     - low
+     - Listed among the flop arrays with its reason (each beat writes half an entry and the
+       divider reads a whole entry in one cycle). Its operands are two arrays, each under 4,096
+       bits.
+     - ``make synth`` reads the design without a memory-size stop.
+   * - DR-23
+     - A load with lanes 0-15 in line L0, lanes 16-30 in L1 and lane 31 misaligned. L0 is accepted
+       and L1 refused for an MSHR. If the refusal handed back lane 31, the replay would report
+       its fault a second time and the instruction would never be accepted.
+     - medium
+     - A lane that fails the address checks is done at its first pass. It is reported once, is
+       never in a refusal's lane mask, and counts as accepted.
+     - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
+       check) in every run; no top-level test builds this case yet (listed).
