@@ -104,6 +104,8 @@ def main():
             fail(f"cells.tsv line {number} not understood: {line}")
     if barrier is None or not cells:
         fail("cells.tsv has no barrier count or no cells")
+    if barrier == 0 and any("u_converge" in instance for instance in cells):
+        fail("no flops of the convergence barrier masks were found")
 
     paths = parse_paths(read(out / "paths.txt"))
     by_section = defaultdict(list)
@@ -123,9 +125,9 @@ def main():
     report.append(f"Convergence barrier mask flops (participation and arrival): {barrier}")
     report.append("")
     report.append("Per unit")
-    report.append(f"  {'unit':<14}{'instance':<24}{'cells':>9}{'area um2':>12}{'flops':>9}")
+    report.append(f"  {'unit':<16}{'instance':<24}{'cells':>9}{'area um2':>12}{'flops':>9}")
     for instance in instances + ["top"]:
-        report.append(f"  {unit_of(instance):<14}{instance:<24}{cells[instance]:>9}"
+        report.append(f"  {unit_of(instance):<16}{instance:<24}{cells[instance]:>9}"
                       f"{area[instance]:>12.1f}{flops[instance]:>9}")
     report.append("")
     report.append("Macros")

@@ -10,7 +10,7 @@ foreach cell [get_cells *] {
   }
   dict incr usage "$inst $ref"
   dict set instances $inst 1
-  if {[regexp {u_converge[./](part_q|arrive_q)\[} $name] && [string match *DFF* $ref]} {
+  if {[regexp {u_converge/(.*\.)?(part_q|arrive_q)\[} $name] && [string match *DFF* $ref]} {
     incr barrier_flops
   }
 }
