@@ -1,0 +1,35 @@
+LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)../sct_core.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+
+# MACROS
+MACRO_NAMES = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# HOLD
+# Hold is repaired with 20 ps in hand, and past the step's own cap on buffers, because shift
+# registers and macro inputs need many hold buffers at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(LAYOUT_DIR)hold.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)corners.tcl
