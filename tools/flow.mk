@@ -38,3 +38,55 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@$(PYTHON) tools/synth_report.py $(BUILD)/synth/$* $*
 
+# LAYOUT
+# Each unit of the small build is synthesized alone, laid out by the stock flow under laypnr,
+# and its routed netlist is proved against the RTL. syn/layout/pnr_report.py judges the runs.
+LAYPNR ?= $(shell command -v laypnr)
+EQCHECK ?= eqcheck
+PNR_UNITS ?= regs sched dispatch fetch converge l1d fma sfu alu opc lsu
+PNR_CORES ?= 2
+PNR_DIR = $(abspath $(BUILD))/pnr
+ASAP7_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
+
+.PHONY: pnr
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) syn/layout/pnr_report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/in
+	@echo "pnr sct_$*"
+	@$(GATESYN) tools/synth.tcl small $(PNR_DIR)/$*/in $(PNR_CORES) sct_$* \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -5 $(PNR_DIR)/$*/synth.log; exit 1; }
+	@MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
+	  UNIT=sct_$* UNIT_NETLIST=$(PNR_DIR)/$*/in/sct_$*.v WORK_HOME=$(PNR_DIR)/$*/flow \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@cp $(PNR_DIR)/$*/flow/results/asap7/sct_$*/base/6_final.v $(PNR_DIR)/$*/in/routed.v
+	@cd rtl && $(GATESYN) ref --top sct_$* $(addprefix --lib ,$(ASAP7_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+	  --ignore-assertions -o $(PNR_DIR)/$*/in/ref.v pkg/sct_cfg_small.sv -F sct_files.f -F sct_macros.f \
+	  > $(PNR_DIR)/$*/ref.log 2>&1 || { tail -5 $(PNR_DIR)/$*/ref.log; exit 1; }
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: 'sct_$*'"; \
+	   echo "verilog_design2_top: 'sct_$*'"; \
+	   echo "liberty_files: [$(foreach lib,$(ASAP7_LIBS),'$(lib)',) ]" | sed 's/, ]/]/'; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk_i']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_CORES)"; \
+	   echo "budget_wall_s: 1800"; } > $(PNR_DIR)/$*/equivalence.yaml
+	@cd $(PNR_DIR)/$* && $(EQCHECK) --config equivalence.yaml > equivalence.log 2>&1; \
+	  echo $$? > $(PNR_DIR)/$*/equivalence.rc
+
