@@ -90,3 +90,16 @@ pnr-%:
 	@cd $(PNR_DIR)/$* && $(EQCHECK) --config equivalence.yaml > equivalence.log 2>&1; \
 	  echo $$? > $(PNR_DIR)/$*/equivalence.rc
 
+# GATE LEVEL
+# The synthesized small netlist of make synth-small, started from unknown state under the simulator.
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gate-reset
+
+gate-reset:
+	@test -f $(BUILD)/synth/small/sct_core.v || { echo "gate-reset: run make synth-small first"; exit 1; }
+	$(POPPY) sim -nospecify --top sct_core_reset_tb rtl/pkg/sct_cfg_small.sv rtl/pkg/sct_pkg.sv \
+	  syn/gate/sct_core_reset_tb.sv $(BUILD)/synth/small/sct_core.v $(ASAP7_CELL_MODELS) \
+	  rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeram7_256x256.sv \
+	  rtl/common/macros/fakeram7_256x32.sv
