@@ -13,7 +13,8 @@ CC ?= cc
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 KNOWN_ISSUES := dv/known_issues.txt
 
-# Tool-specific targets: elab, synthesis and the second simulator.
+# Tool-specific targets: elab, synthesis (synth), layout (pnr), the gate-level reset check
+# (gate-reset) and the second simulator.
 include tools/flow.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants coverage formal formal-long model clean
