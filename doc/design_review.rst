@@ -195,4 +195,5 @@ not exist yet says so.
      - A lane that fails the address checks is done at its first pass. It is reported once, is
        never in a refusal's lane mask, and counts as accepted.
      - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
-       check) in every run; no top-level test builds this case yet (listed).
+       check) in every run; top-level test ``mshr_misalign`` (refusal before the abort; the
+       other order is not built, listed).
