@@ -56,8 +56,56 @@ Corner cases of the requirements
 Cover points
 ------------
 
-The bound checkers of sct_converge and sct_sched declare cover points for divergent
-branches, yielded threads, threads waiting at a convergence barrier or at ``bar.sync``, an exit
-while threads wait at a barrier, a replayed issue, a replay entry dropped by an abort and a
-refusal with lanes left. ``make coverage`` reports each one as hit or missed. Cover points for
-the other units are not written yet.
+Every bound checker declares named cover points for the cases below. ``make coverage`` collects
+them from the coverage data of the unit and top-level runs of both builds and fails if any point
+is not hit. The tests named are the ones seen to hit each group when it was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Checker
+     - Points
+     - Hit by
+   * - sct_dispatch_chk
+     - launch held for a CTA slot, warp slots, register granules or shared memory
+       (``c_refuse_*``); all 16 CTA barriers in use; an aborted CTA still draining misses
+     - ``cta_slots`` (Large), ``reg_granules``, ``back_to_back``, ``launch_nofit``,
+       ``launch_wait``, ``gather_err``
+   * - sct_fetch_chk
+     - four refills in flight; an invalidation while a refill is out; both instruction-buffer
+       entries full
+     - ``four_refills``, ``inval_refill``, most kernels
+   * - sct_converge_chk
+     - divergent branch; yielded threads; threads at ``cb.wait`` and at ``bar.sync``; an exit
+       while threads wait
+     - convergence unit testbench, ``gen_branch``, ``bar_diverge``
+   * - sct_sched_chk
+     - replayed issue; replay entry dropped by an abort; refusal with lanes left
+     - scheduler unit testbench, ``coalesced``
+   * - sct_opc_chk
+     - three sources in one bank while a writeback targets it; all four collector units busy;
+       staging register full
+     - collector unit testbench, ``fma_random``, ``fma_peak``
+   * - sct_alu_chk
+     - every vote, ballot and shuffle form; divide by zero; divide overflow
+     - ``warp_ops``, ``int_ops``
+   * - sct_fma_chk
+     - each rounding mode and dynamic rounding; subnormal in and out; quiet and signaling NaN;
+       infinity; zero times infinity; infinity cancel; conversion out of range; exact zero sum;
+       the NV, OF, UF and NX flags
+     - FMA unit testbench, ``fp_ops``
+   * - sct_sfu_chk
+     - each rounding mode; subnormal in (exact and approximate) and out; NaN and infinity in;
+       1/0, 0/0, inf/inf; square root of a negative and of -0; approximate functions of zero,
+       negative and infinite inputs; the NV, DZ, OF, UF and NX flags
+     - SFU unit testbench, ``fp_ops``
+   * - sct_lsu_chk
+     - 32-way shared bank conflict; broadcast; 32 lanes adding to one shared word; a line
+       crossing; a misaligned trap
+     - ``smem``, ``smem_add32``, ``line_cross``, ``misaligned``
+   * - sct_l1d_chk
+     - 32 MSHRs busy; miss queue full; merge into a live MSHR; 48 write-tracker entries; SLVERR
+       and DECERR on loads and stores; a fence behind misses
+     - L1D unit testbench, ``mshr_full``, ``wtrack_full``, ``gather_err``, ``load_decerr``,
+       ``store_slverr``, ``store_err``, ``dr01``
