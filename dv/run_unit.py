@@ -5,18 +5,14 @@ import pathlib
 import subprocess
 import sys
 
+sys.dont_write_bytecode = True
+import known_issues  # noqa: E402
+
 VERILATOR_FLAGS = [
     "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
-
-
-def known_failures(path):
-    names = set()
-    for line in pathlib.Path(path).read_text().splitlines():
-        if line.startswith("test "):
-            names.add(line[5:].split(":", 1)[0].strip())
-    return names
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
 def main():
@@ -26,6 +22,7 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--coverage", action="store_true", help="count lines, branches and cover points")
     parser.add_argument("--strict", action="store_true",
                         help="ignore the known-issues list and report a build failure as 3")
     args = parser.parse_args()
@@ -36,6 +33,8 @@ def main():
     vectors = build / "vectors"
     build.mkdir(parents=True, exist_ok=True)
     log = build / "run.log"
+    coverage = build / "coverage.dat"
+    coverage.unlink(missing_ok=True)
 
     passed = False
     built = True
@@ -43,10 +42,11 @@ def main():
     steps = []
     if generator.exists():
         steps.append([sys.executable, str(generator), str(vectors)])
-    steps.append(["verilator", *VERILATOR_FLAGS, "-j", args.jobs, "-f", str(source / "tb.f"),
-                  "--top-module", f"tb_{args.unit}", "-Mdir", str(build / "obj"), "-o", "sim"])
-    steps.append([str(build / "obj" / "sim"), "+verilator+rand+reset+2",
-                  f"+verilator+seed+{args.seed}", f"+vectors={vectors}"])
+    steps.append(["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []), "-j", args.jobs,
+                  "-f", str(source / "tb.f"), "--top-module", f"tb_{args.unit}", "-Mdir", str(build / "obj"),
+                  "-o", "sim"])
+    steps.append([str(build / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
+                  f"+vectors={vectors}", f"+verilator+coverage+file+{coverage}"])
     with open(log, "w") as out:
         for step in steps:
             result = subprocess.run(step, stdout=out, stderr=subprocess.STDOUT)
@@ -60,7 +60,7 @@ def main():
         print(f"{name}: {'PASS' if passed else 'FAIL' if built else 'BUILD ERROR'}")
         return 0 if passed else 1 if built else 3
 
-    expected_fail = name in known_failures(args.known)
+    expected_fail = name in known_issues.tests(args.known)
     if passed and expected_fail:
         print(f"{name}: PASS (listed as a known issue; remove it from the list)")
     elif passed:
