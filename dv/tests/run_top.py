@@ -5,62 +5,119 @@ import os
 import shlex
 import subprocess
 import sys
-
-sys.dont_write_bytecode = True
-import kernels  # noqa: E402
+import threading
+import time
 
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 ROOT = os.path.dirname(DV)
+sys.dont_write_bytecode = True
+sys.path.insert(0, DV)
+import kernels  # noqa: E402
+import known_issues  # noqa: E402
+
+OFF_CORE = ("model:", "spike:", "selftest:")
+BUILD_FREE = ("model:fp", "spike:", "selftest:")
 MODEL_SOURCES = ["sct_model.cpp", "sct_decode.cpp", "sct_fp.cpp", "sct_kernel.cpp"]
 CXXFLAGS = ["-O2", "-std=c++17", "-Wall", "-Wextra"]
 
 
-def run(cmd, log, cwd=None, timeout=None):
+def run(cmd, log, cwd=None, timeout=None, stop_early=False):
+    """Exit code of cmd, its output in log. With stop_early, the first error line ends the run."""
     with open(log, "w") as handle:
-        return subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd, timeout=timeout).returncode
+        if not stop_early:
+            return subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd, timeout=timeout).returncode
+        process = subprocess.Popen(["stdbuf", "-oL", *cmd], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   cwd=cwd, text=True)
+        expired = threading.Event()
+        timer = threading.Timer(timeout or 1e9, lambda: (expired.set(), process.kill()))
+        timer.start()
+        stopped = False
+        for line in process.stdout:
+            handle.write(line)
+            if line.startswith(("ERROR", "%Error")):
+                stopped = True
+                process.kill()
+                handle.write("TEST FAILED (stopped at the first error)\n")
+                break
+        process.stdout.close()
+        code = process.wait()
+        timer.cancel()
+        if expired.is_set() and not stopped:
+            raise subprocess.TimeoutExpired(cmd, timeout)
+        return 1 if stopped else code
 
 
-def build_tools(out):
+# SUPPORT OBJECTS
+# The model, checker and slaves do not depend on the RTL, so they are compiled once and linked
+# into the tools and into every harness build.
+SUPPORT_SOURCES = [os.path.join(DV, "model", s) for s in MODEL_SOURCES] + \
+    [os.path.join(DV, "tb", s) for s in ("sct_tb_checker.cpp", "sct_tb_slaves.cpp")]
+
+
+def build_support(out, jobs):
+    os.makedirs(out, exist_ok=True)
+    library = os.path.join(out, "libsct_tb.a")
+    flags = [*CXXFLAGS, "-I", os.path.join(DV, "model"), "-I", os.path.join(DV, "tb")]
+    objects = [os.path.join(out, os.path.basename(s)[:-4] + ".o") for s in SUPPORT_SOURCES]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        codes = list(pool.map(lambda pair: run(["g++", *flags, "-c", pair[0], "-o", pair[1]], pair[1] + ".log"),
+                              zip(SUPPORT_SOURCES, objects)))
+    for source, code in zip(SUPPORT_SOURCES, codes):
+        if code != 0:
+            sys.exit(f"build of {os.path.basename(source)} failed, see {out}")
+    if os.path.exists(library):
+        os.remove(library)
+    subprocess.run(["ar", "rcs", library, *objects], check=True)
+    return library
+
+
+def build_tools(out, support):
     os.makedirs(out, exist_ok=True)
     model_dir = os.path.join(DV, "model")
     tb_dir = os.path.join(DV, "tb")
-    model = [os.path.join(model_dir, s) for s in MODEL_SOURCES]
+    library = os.path.join(support, "libsct_tb.a")
     tools = {
-        "sct_model_run": [os.path.join(model_dir, "sct_model_run.cpp"), *model],
-        "sct_fp_vectors": [os.path.join(model_dir, "sct_fp_vectors.cpp"), os.path.join(model_dir, "sct_fp.cpp")],
-        "sct_lockstep_selftest": [os.path.join(tb_dir, "sct_lockstep_selftest.cpp"),
-                                  os.path.join(tb_dir, "sct_tb_checker.cpp"),
-                                  os.path.join(tb_dir, "sct_tb_slaves.cpp"), *model],
+        "sct_model_run": os.path.join(model_dir, "sct_model_run.cpp"),
+        "sct_fp_vectors": os.path.join(model_dir, "sct_fp_vectors.cpp"),
+        "sct_lockstep_selftest": os.path.join(tb_dir, "sct_lockstep_selftest.cpp"),
     }
-    for name, sources in tools.items():
-        cmd = ["g++", *CXXFLAGS, "-I", model_dir, "-I", tb_dir, "-o", os.path.join(out, name), *sources]
+    for name, source in tools.items():
+        cmd = ["g++", *CXXFLAGS, "-I", model_dir, "-I", tb_dir, "-o", os.path.join(out, name), source, library]
         if run(cmd, os.path.join(out, name + ".log")) != 0:
             sys.exit(f"build of {name} failed, see {out}/{name}.log")
 
 
-def build_harness(out, build, jobs, filelist=None, coverage=False):
+# Optimization of the generated model. The test builds take -O2 on the hot half of the model.
+# A mutant runs one test, so its build takes -O1 and leaves the generated files ungrouped, so
+# that a compiler cache (OBJCACHE) can serve every file the mutation did not change.
+FULL_OPT = ["OPT_FAST=-O2", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+QUICK_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
+def build_harness(out, build, jobs, support, filelist=None, coverage=False, quick=False, verilator="verilator"):
+    # Sources are named relative to the tree, so the generated code is the same in every copy.
     obj = os.path.join(out, f"obj_{build}")
-    tb = os.path.join(DV, "tb")
-    flist = filelist or os.path.join(ROOT, "rtl", f"sct_{build}.f")
-    cflags = f"-O2 -std=c++17 -I{os.path.join(DV, 'model')} -I{tb}"
-    chk = os.path.join(ROOT, "rtl", "sct_chk.f")
-    checkers = ["-F", chk] if filelist is None and os.path.exists(chk) else []
+    os.makedirs(obj, exist_ok=True)
+    tb = os.path.join("dv", "tb")
+    flist = os.path.relpath(filelist, ROOT) if filelist else os.path.join("rtl", f"sct_{build}.f")
+    from_obj = os.path.relpath(DV, obj)
+    cflags = f"-std=c++17 -I{from_obj}/model -I{from_obj}/tb"
+    checkers = ["-F", os.path.join("rtl", "sct_chk.f")] if filelist is None else []
     if build == "large":
         cflags += " -DSCT_BUILD_LARGE"
-    cov_dir = os.path.join(DV, "coverage")
-    cov = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
-           os.path.join(cov_dir, "sct_cov_dump.sv"), os.path.join(cov_dir, "sct_cov_dump.cpp")] if coverage else []
-    cmd = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "--assert", "--x-initial", "unique",
+    cov = ["--coverage-line", "--coverage-user", "dv/coverage/sct_cov_dump.sv",
+           "dv/coverage/sct_cov_dump.cpp"] if coverage else []
+    make_flags = QUICK_OPT if quick else FULL_OPT
+    cmd = [*shlex.split(verilator), "--cc", "--exe", "--build", "-j", str(jobs), "--assert", "--x-initial", "unique",
            "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "sct_core",
-           "-I" + os.path.join(ROOT, "rtl"), "-F" if filelist is None else "-f", flist, *checkers,
+           "-Irtl", "-F" if filelist is None else "-f", flist, *checkers,
            os.path.join(tb, "sct_trace_probe.sv"), os.path.join(tb, "sct_ctx_probe.sv"),
-           os.path.join(tb, "sct_tb_bind.sv"), *cov,
-           os.path.join(tb, "sct_tb_main.cpp"), os.path.join(tb, "sct_tb_slaves.cpp"),
-           os.path.join(tb, "sct_tb_checker.cpp"), *[os.path.join(DV, "model", s) for s in MODEL_SOURCES],
-           "-CFLAGS", cflags, "-Mdir", obj, "-o", "Vsct_tb"]
+           os.path.join(tb, "sct_tb_bind.sv"), *cov, os.path.join(tb, "sct_tb_main.cpp"),
+           os.path.join(support, "libsct_tb.a"), "-CFLAGS", cflags, *(["--output-groups", "0"] if quick else []),
+           *[f for flag in make_flags for f in ("-MAKEFLAGS", flag)], "-Mdir", obj, "-o", "Vsct_tb"]
     log = os.path.join(out, f"verilate_{build}.log")
     print(f"building the {build} harness", flush=True)
-    if run(cmd, log) != 0:
+    if run(cmd, log, cwd=ROOT) != 0:
         print(f"build of the {build} harness failed, see {log}")
         return None
     return os.path.join(obj, "Vsct_tb")
@@ -78,18 +135,6 @@ def read_list(path):
     return tests
 
 
-def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line.startswith("test ") and ":" in line:
-                    name, reason = line[5:].split(":", 1)
-                    known[name.strip()] = reason.strip()
-    return known
-
-
 def kernel_source(test, out):
     kernel = test["kernel"]
     if kernel.startswith("gen:"):
@@ -102,8 +147,14 @@ def kernel_source(test, out):
     return os.path.join(kernels.CASES, kernel)
 
 
-def run_test(test, build, out, harness, tools, coverage=False):
-    """Returns (passed, detail)."""
+def run_test(test, build, out, harness, tools, coverage=False, stop_early=False):
+    """Returns (passed, detail, seconds)."""
+    start = time.monotonic()
+    passed, detail = run_one(test, build, out, harness, tools, coverage, stop_early)
+    return passed, detail, time.monotonic() - start
+
+
+def run_one(test, build, out, harness, tools, coverage, stop_early):
     name = test["name"]
     folder = os.path.join(out, build, name)
     os.makedirs(folder, exist_ok=True)
@@ -136,7 +187,7 @@ def run_test(test, build, out, harness, tools, coverage=False):
         if coverage:
             cmd.append("+verilator+coverage+file+" + os.path.join(folder, "coverage.dat"))
     try:
-        code = run(cmd, log, timeout=timeout)
+        code = run(cmd, log, timeout=timeout, stop_early=stop_early and cmd[0] == harness)
     except subprocess.TimeoutExpired:
         return False, f"timed out after {timeout} s"
     with open(log) as handle:
@@ -160,34 +211,50 @@ def main():
     parser.add_argument("--reuse", action="store_true", help="reuse a harness already built in --build")
     parser.add_argument("--filelist", help="file list used instead of rtl/sct_<build>.f")
     parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
+    parser.add_argument("--support", help="support objects already built by build_support")
+    parser.add_argument("--quick-build", action="store_true", help="cheaper optimization, for a single test")
+    parser.add_argument("--stop-early", action="store_true", help="end a harness run at its first error")
+    parser.add_argument("--verilator", default="verilator", help="command that takes Verilator's options")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     out = os.path.abspath(args.build)
-    tools = os.path.join(out, "tools")
-    build_tools(tools)
     tests = read_list(args.list)
     if args.only:
         wanted = set(args.only.split(","))
         tests = [t for t in tests if t["name"] in wanted]
-    known = read_known(args.known)
+    known = known_issues.tests(args.known) if os.path.exists(args.known) else {}
+    support = os.path.abspath(args.support) if args.support else os.path.join(out, "support")
+    if not args.support:
+        build_support(support, args.jobs)
+    tools = os.path.join(out, "tools")
+    if any(t["kernel"].startswith(OFF_CORE) for t in tests):
+        build_tools(tools, support)
 
     passed = failed = expected = unexpected = 0
+    done_off_core = set()
     for build in args.builds.split(","):
         selected = [t for t in tests if not any(o.startswith("@") for o in t["options"]) or f"@{build}" in t["options"]]
-        needs_core = any(not t["kernel"].startswith(("model:", "spike:", "selftest:")) for t in selected)
+        # Spike, self-test and floating-point checks do not read the build, so they run once.
+        selected = [t for t in selected if not (t["kernel"].startswith(BUILD_FREE) and t["name"] in done_off_core)]
+        done_off_core |= {t["name"] for t in selected if t["kernel"].startswith(BUILD_FREE)}
+        needs_core = any(not t["kernel"].startswith(OFF_CORE) for t in selected)
         existing = os.path.join(out, f"obj_{build}", "Vsct_tb")
         if args.reuse and os.path.exists(existing):
             harness = existing
+        elif needs_core:
+            harness = build_harness(out, build, args.jobs, support, args.filelist, args.coverage, args.quick_build,
+                                    args.verilator)
         else:
-            harness = build_harness(out, build, args.jobs, args.filelist, args.coverage) if needs_core else None
+            harness = None
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(run_test, t, build, out, harness, tools, args.coverage): t for t in selected}
+            futures = {pool.submit(run_test, t, build, out, harness, tools, args.coverage, args.stop_early): t
+                       for t in selected}
             for future in concurrent.futures.as_completed(futures):
                 test = futures[future]
                 name = test["name"]
-                ok, detail = future.result()
-                label = f"{build}/{name}"
+                ok, detail, seconds = future.result()
+                label = f"{build}/{name} ({seconds:.0f} s)"
                 if name in known:
                     if ok:
                         unexpected += 1
