@@ -3,28 +3,37 @@
 
 A mutant is killed when its test fails or hits the cycle watchdog. A build error is not a
 kill. A survivor fails the run unless its note waives it or gives its equivalence proof, or
-the known-issues list names it as a survivor that still needs a test.
+the known-issues list names it as a survivor that still needs a test. Every survivor is
+counted, whichever of these holds.
 """
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
 import subprocess
 import sys
 
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.dont_write_bytecode = True
+sys.path[:0] = [str(ROOT / "dv"), str(ROOT / "dv" / "tests")]
+import known_issues  # noqa: E402
+import run_top  # noqa: E402
+
 COPY = ["rtl", "dv", "Makefile", "tools"]
 
 
-def run_test(tree, test, jobs):
+def run_test(tree, test, jobs, support):
     """Exit code of the test on the mutated tree: 0 pass, 1 fail, 3 build error."""
     kind, _, name = test.partition(":")
     if kind == "unit":
         command = [sys.executable, "dv/run_unit.py", "--unit", name, "--build", "build/unit",
                    "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict"]
     elif kind == "top":
-        command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known",
-                   "/dev/null", "--only", name, "-j", jobs]
+        # The support objects come from the unmutated tree, because mutants change rtl/ only.
+        command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known", "/dev/null",
+                   "--only", name, "-j", jobs, "--support", str(support), "--quick-build", "--stop-early"]
     else:
         raise SystemExit(f"unknown test kind in '{test}'")
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
@@ -34,52 +43,55 @@ def run_test(tree, test, jobs):
     return result.returncode, output
 
 
-def locate(lines, number, text):
-    """Index of the drawn line: at its number, or the nearest line with the same text."""
-    matches = [i for i, line in enumerate(lines) if line.strip() == text]
-    if not matches:
-        return None
-    return min(matches, key=lambda i: abs(i - (number - 1)))
+def locate(lines, number, old):
+    """Index of the drawn line, or an error text.
+
+    The line at its number is taken when it still holds the text. Otherwise the text must
+    occur on exactly one line of the file, because edits above it have moved it.
+    """
+    if 0 < number <= len(lines) and old in lines[number - 1]:
+        return number - 1, None
+    found = [i for i, line in enumerate(lines) if old in line]
+    if not found:
+        return None, "the drawn text is no longer in the file"
+    if len(found) > 1:
+        places = ", ".join(str(i + 1) for i in found)
+        return None, f"the drawn text moved from line {number} and is on lines {places}, so it is ambiguous"
+    return found[0], None
 
 
-def listed_survivors(path):
-    """Mutants named in the known-issues list as surviving, with their reasons."""
-    listed = {}
-    for line in pathlib.Path(path).read_text().splitlines():
-        if line.startswith("mutant "):
-            name, _, reason = line[7:].partition(":")
-            listed[name.strip()] = reason.strip()
-    return listed
-
-
-def run_mutant(row, build, jobs):
-    tree = pathlib.Path(build) / row["id"]
+def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
     for item in COPY:
-        source = pathlib.Path(item)
+        source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, tree / item)
         else:
             shutil.copy2(source, tree / item)
 
+
+def run_mutant(row, build, jobs, support):
+    """(verdict, message), where verdict is killed, survived or error."""
+    tree = build / row["id"]
+    copy_tree(tree)
     target = tree / row["file"]
+    if not target.exists():
+        return "error", f"{row['file']} does not exist"
     lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, int(row["line"]), row["old"])
-    if index is None:
-        return False, f"{row['id']}: ERROR, {row['file']} no longer holds the drawn line"
+    index, problem = locate(lines, int(row["line"]), row["old"])
+    if problem:
+        return "error", f"{row['file']}:{row['line']}: {problem}"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    moved = f" (drawn line {row['line']} is now line {index + 1})" if index + 1 != int(row["line"]) else ""
 
-    code, output = run_test(tree, row["test"], jobs)
-    note = row["note"]
+    code, output = run_test(tree, row["test"], jobs, support)
     if code == 3:
-        return False, f"{row['id']}: BUILD ERROR (not a kill)"
+        return "error", f"build error, which is not a kill{moved}"
     if code != 0:
-        return True, f"{row['id']}: killed by {row['test']}"
-    if note.startswith(("waived:", "equivalent:")):
-        return True, f"{row['id']}: survived, {note}"
-    return False, f"{row['id']}: SURVIVED {row['test']}\n{output[-2000:]}"
+        return "killed", f"killed by {row['test']}{moved}"
+    return "survived", f"survived {row['test']}{moved}\n{output[-2000:]}"
 
 
 def main():
@@ -87,29 +99,60 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", default="2")
-    parser.add_argument("--parallel", type=int, default=4)
+    parser.add_argument("--parallel", type=int, default=2)
     parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
-    listed = listed_survivors(args.known)
+    listed = known_issues.mutants(args.known)
 
     with open(args.table) as handle:
         rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["in_ci"] == "yes"]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
 
-    failures = 0
+    build = pathlib.Path(args.build).resolve()
+    support = build / "support"
+    os.environ.update(CCACHE_DIR=str(build / "ccache"), CCACHE_BASEDIR=str(build), CCACHE_NOHASHDIR="1",
+                      CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+
+    # UNMUTATED TREE
+    # Its harness build fills the compiler cache, and each top-level test must pass on it, or a
+    # failure of that test would prove nothing about a mutant.
+    top_tests = sorted({row["test"] for row in rows if row["test"].startswith("top:")})
+    if top_tests:
+        run_top.build_support(str(support), int(args.jobs))
+        base = build / "unmutated"
+        copy_tree(base)
+        code, output = run_test(base, "top:" + ",".join(t[4:] for t in top_tests), str(args.parallel * int(args.jobs)),
+                                support)
+        print(output.strip(), flush=True)
+        if code != 0:
+            print("mutants: the unmutated tree fails the tests of the table, so no mutant is run")
+            return 1
+
+    counts = dict.fromkeys(("killed", "waived", "listed", "survived", "error"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = pool.map(lambda row: run_mutant(row, args.build, args.jobs), rows)
-        for row, (ok, message) in zip(rows, results):
-            name = row["id"]
-            if name in listed and not ok and "SURVIVED" in message:
-                print(f"{name}: SURVIVED {row['test']} (known issue: {listed[name]})", flush=True)
-                continue
-            if name in listed and ok:
+        results = pool.map(lambda row: run_mutant(row, build, args.jobs, support), rows)
+        for row, (verdict, message) in zip(rows, results):
+            name, note = row["id"], row["note"]
+            if verdict == "survived" and note.startswith(("waived:", "equivalent:")):
+                verdict, message = "waived", f"survived, {note}"
+            elif verdict == "survived" and name in listed:
+                verdict, message = "listed", f"survived {row['test']} (known issue: {listed[name]})"
+            elif verdict == "killed" and name in listed:
                 message += " (listed as a known issue; remove it from the list)"
-            print(message, flush=True)
-            failures += 0 if ok else 1
+            tag = {"killed": "KILLED", "waived": "SURVIVED", "listed": "SURVIVED", "survived": "SURVIVED",
+                   "error": "ERROR"}[verdict]
+            print(f"{tag:<8} {name}: {message}", flush=True)
+            counts[verdict] += 1
 
-    print(f"mutants: {len(rows)} run, {failures} not killed or not runnable")
-    return 1 if failures else 0
+    survivors = counts["waived"] + counts["listed"] + counts["survived"]
+    print(f"mutants: {len(rows)} run, {counts['killed']} killed, {survivors} survived "
+          f"({counts['waived']} waived or equivalent, {counts['listed']} listed as known issues, "
+          f"{counts['survived']} neither), {counts['error']} could not run")
+    return 1 if counts["survived"] or counts["error"] else 0
 
 
 if __name__ == "__main__":
