@@ -15,15 +15,13 @@ TARGET = 90.0
 NOT_ON_CORE = ("model:", "spike:", "selftest:")
 ARMS = ("if", "else", "elsif", "case")
 EXCLUSION = re.compile(r'^(\S+?):(\d+)(?:-(\d+))?\s+(line|branch|all)\s+"([^"]+)"\s+(\S.*)$')
-COVER = re.compile(r"\bcover\s+property\b")
+COVER = re.compile(r"\bcover\s+(property|sequence)\b|\bcover\s*\(")
 COVERGROUP = re.compile(r"^\s*covergroup\s+(\w+)", re.M)
 
 sys.dont_write_bytecode = True
 sys.path[:0] = [str(DV), str(DV / "tests")]
+import known_issues  # noqa: E402
 import run_top  # noqa: E402
-import run_unit  # noqa: E402
-
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
 
 
 def core_tests(list_path, build, only):
@@ -209,7 +207,7 @@ def declared_cover_points():
         text = source_text(path)
         for match in COVER.finditer(text):
             line = text.count("\n", 0, match.start()) + 1
-            declared[(relative(path), line)] = "cover property"
+            declared[(relative(path), line)] = "cover"
     for folder in (ROOT / "rtl", DV / "tb"):
         for path in sorted(folder.rglob("*.sv")):
             text = source_text(path)
@@ -230,8 +228,8 @@ def cover_points(points, declared, errors):
         measured[label] = measured.get(label, 0) + point["count"]
     seen = {(file, line) for (file, line, _, kind, _) in points if kind in ("user", "covergroup")}
     for (file, line), what in declared.items():
-        if what == "cover property" and (file, line) not in seen:
-            errors.append(f"{file}:{line}: cover property is not in the coverage database")
+        if what == "cover" and (file, line) not in seen:
+            errors.append(f"{file}:{line}: cover statement is not in the coverage database")
     groups = {file for (file, _, _, kind, _) in points if kind == "covergroup"}
     for (file, line), what in declared.items():
         if what.startswith("covergroup") and file not in groups:
@@ -240,8 +238,34 @@ def cover_points(points, declared, errors):
 
 
 # RUNS
-def run_tests(args, out, build, errors):
+def newest_source():
+    return max(path.stat().st_mtime for folder in (ROOT / "rtl", DV) for path in folder.rglob("*")
+               if path.is_file() and "__pycache__" not in path.parts)
+
+
+def reusable(folders, known, newest):
+    """The coverage data of an earlier run, when every run in folders passed or is a known issue
+    and wrote its data after the last source change; otherwise None."""
+    dats = []
+    for folder, name in folders:
+        dat, log = folder / "coverage.dat", folder / "run.log"
+        if not dat.exists() or dat.stat().st_mtime < newest or not log.exists():
+            return None
+        lines = log.read_text(errors="replace").splitlines()
+        if not any(line.startswith("TEST PASSED") for line in lines) and name not in known:
+            return None
+        dats.append(dat)
+    return dats
+
+
+def run_tests(args, out, build, newest, errors):
     tests = core_tests(args.list, build, set(filter(None, args.only.split(","))))
+    if args.test_build:
+        folders = [(args.test_build / "top" / build / name, name) for name in tests]
+        dats = reusable(folders, known_issues.tests(args.known), newest)
+        if dats is not None:
+            print(f"using the coverage data of {len(tests)} top-level tests on the {build} build from the test run")
+            return dats
     folder = out / "top" / build
     for name in tests:
         (folder / name / "coverage.dat").unlink(missing_ok=True)
@@ -261,51 +285,37 @@ def run_tests(args, out, build, errors):
     return dats
 
 
-def run_one_unit(unit, out, jobs, known):
-    """Coverage data of one unit testbench, or an error text."""
-    source = DV / "unit" / unit
-    folder = out / "unit" / unit
-    dat = folder / "coverage.dat"
-    vectors = folder / "vectors"
-    folder.mkdir(parents=True, exist_ok=True)
-    dat.unlink(missing_ok=True)
-    steps = []
-    if (source / "gen.py").exists():
-        steps.append([sys.executable, str(source / "gen.py"), str(vectors)])
-    steps.append(["verilator", *run_unit.VERILATOR_FLAGS, *COVERAGE_FLAGS, "-j", str(jobs), "-f", str(source / "tb.f"),
-                  "--top-module", f"tb_{unit}", "-Mdir", str(folder / "obj"), "-o", "sim"])
-    steps.append([str(folder / "obj" / "sim"), "+verilator+rand+reset+2", "+verilator+seed+1", f"+vectors={vectors}",
-                  f"+verilator+coverage+file+{dat}"])
-    log = folder / "run.log"
-    with open(log, "w") as handle:
-        for step in steps:
-            if subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT).returncode != 0:
-                break
-    passed = "TEST PASSED" in log.read_text()
-    if not passed and f"unit-{unit}" not in known:
-        return None, f"unit-{unit} failed, see {log}"
-    if not dat.exists():
-        return None, f"unit-{unit} wrote no coverage data, see {log}"
-    return dat, None
-
-
-def run_units(args, out, errors):
+def run_units(args, out, newest, errors):
     units = sorted(path.name for path in (DV / "unit").iterdir() if (path / "tb.f").exists())
-    known = run_unit.known_failures(args.known) if args.known.exists() else set()
+    if args.test_build:
+        folders = [(args.test_build / "unit" / unit, f"unit-{unit}") for unit in units]
+        dats = reusable(folders, known_issues.tests(args.known), newest)
+        if dats is not None:
+            print(f"using the coverage data of {len(units)} unit testbenches from the test run")
+            return dats
     print(f"running {len(units)} unit testbenches with coverage", flush=True)
+
+    def one(unit):
+        command = [sys.executable, str(DV / "run_unit.py"), "--unit", unit, "--build", str(out / "unit"),
+                   "--known", str(args.known), "--jobs", "1", "--coverage"]
+        return subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+
     dats = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for unit, (dat, error) in zip(units, pool.map(lambda u: run_one_unit(u, out, 2, known), units)):
-            print(f"{'PASS ' if dat else 'FAIL '} unit-{unit}", flush=True)
-            if error:
-                errors.append(error)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for unit, result in zip(units, pool.map(one, units)):
+            print(result.stdout.strip(), flush=True)
+            dat = out / "unit" / unit / "coverage.dat"
+            if result.returncode != 0:
+                errors.append(f"unit-{unit} failed")
+            elif not dat.exists():
+                errors.append(f"unit-{unit} wrote no coverage data")
             else:
                 dats.append(dat)
     return dats
 
 
-def merge(dats, out, errors):
-    merged = out / "merged.dat"
+def merge(dats, out, name, errors):
+    merged = out / f"{name}.dat"
     merged.unlink(missing_ok=True)
     if not dats:
         errors.append("no coverage data to merge")
@@ -317,6 +327,8 @@ def merge(dats, out, errors):
     if code != 0 or not merged.exists():
         errors.append(f"verilator_coverage could not merge the data, see {log}")
         return None
+    if name != "merged":
+        return merged
     annotated = out / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
     with open(log, "a") as handle:
@@ -377,23 +389,22 @@ def report(units, measured, rules, out):
     return lines, line_figure, branch_figure, len(never)
 
 
-def target_waiver(path):
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if line.startswith("target coverage:"):
-                return line
-    return None
+def totals(units):
+    hit = sum(f["lines_hit"] for f in units.values()), sum(f["branches_hit"] for f in units.values())
+    total = sum(f["lines"] for f in units.values()), sum(f["branches"] for f in units.values())
+    return percent(hit[0], total[0]), percent(hit[1], total[1])
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, help="build folder, outside the repository")
-    parser.add_argument("--builds", default="small")
+    parser.add_argument("--builds", default="small,large")
     parser.add_argument("--list", type=pathlib.Path, default=DV / "tests" / "top.list")
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--known", type=pathlib.Path, default=DV / "known_issues.txt")
     parser.add_argument("--exclusions", type=pathlib.Path, default=DV / "coverage" / "exclusions")
-    parser.add_argument("--no-run", action="store_true", help="measure the data of the last run again")
+    parser.add_argument("--test-build", type=pathlib.Path,
+                        help="build folder of make test, whose coverage data is used when it is current")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit testbenches")
     parser.add_argument("--reuse", action="store_true", help="reuse the harness of the last run")
     parser.add_argument("-j", "--jobs", type=int, default=8)
@@ -405,34 +416,29 @@ def main():
     errors = []
 
     # RUN AND MERGE
-    dats = []
-    background = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-    with_units = not args.no_units
-    unit_run = background.submit(run_units, args, out, errors) if with_units and not args.no_run else None
-    for build in args.builds.split(","):
-        if args.no_run:
-            for name in core_tests(args.list, build, set(filter(None, args.only.split(",")))):
-                dat = out / "top" / build / name / "coverage.dat"
-                if dat.exists():
-                    dats.append(dat)
-                else:
-                    errors.append(f"{dat} is missing")
-        else:
-            dats += run_tests(args, out, build, errors)
-    if unit_run:
-        dats += unit_run.result()
-    elif with_units:
-        dats += sorted((out / "unit").glob("*/coverage.dat"))
-    background.shutdown()
-    merged = merge(dats, out, errors)
+    newest = newest_source()
+    builds = args.builds.split(",")
+    unit_dats = [] if args.no_units else run_units(args, out, newest, errors)
+    build_dats = {build: run_tests(args, out, build, newest, errors) for build in builds}
+    merged = merge(unit_dats + [dat for dats in build_dats.values() for dat in dats], out, "merged", errors)
 
     # MEASURE
+    # Each build is measured against the RTL it elaborates, then the union of both is judged.
     rules = read_exclusions(args.exclusions, errors)
+    per_build = {}
+    for build in builds if len(builds) > 1 else []:
+        own = merge(unit_dats + build_dats[build], out, build, errors)
+        if own:
+            per_build[build] = totals(structural(read_points(own, errors), rules))
+    for rule in rules:
+        rule["used"] = 0
     points = read_points(merged, errors) if merged else {}
     units = structural(points, rules)
     declared = declared_cover_points()
     measured = cover_points(points, declared, errors)
     lines, line_figure, branch_figure, never = report(units, measured, rules, out)
+    for build, (line_part, branch_part) in per_build.items():
+        lines.append(f"{build} build with the unit testbenches: lines {line_part:.1f}%, branches {branch_part:.1f}%")
     for rule in rules:
         if rule["used"] == 0:
             print(f"WARNING {rule['where']}: exclusion matches no missed line or branch, remove it")
@@ -447,31 +453,25 @@ def main():
     print(f"coverage run took {time.monotonic() - start:.0f} s")
 
     # VERDICT
+    # A missed figure or cover point fails unless the known-issues list names it as a missed target.
     misses = []
     if line_figure < TARGET:
-        misses.append(f"line coverage {line_figure:.1f}% is below {TARGET:.0f}%")
+        misses.append(("coverage", f"line coverage {line_figure:.1f}% is below {TARGET:.0f}%"))
     if branch_figure < TARGET:
-        misses.append(f"branch coverage {branch_figure:.1f}% is below {TARGET:.0f}%")
+        misses.append(("coverage", f"branch coverage {branch_figure:.1f}% is below {TARGET:.0f}%"))
     if not measured:
-        misses.append("the checkers declare no cover property and no covergroup")
+        errors.append("the checkers declare no cover statement and no covergroup")
     if never:
-        misses.append(f"{never} cover points are never hit")
+        misses.append(("cover-points", f"{never} cover points are never hit (listed above as missed)"))
     for error in errors:
         print(f"ERROR {error}")
-    for miss in misses:
-        print(f"MISS  {miss}")
-    if errors:
-        print("COVERAGE FAILED")
-        return 1
-    if misses:
-        waiver = target_waiver(args.known)
-        if waiver is None:
-            print("COVERAGE FAILED")
-            return 1
-        print(f"coverage target missed, listed as a known issue: {waiver}")
-        return 0
-    print("COVERAGE PASSED")
-    return 0
+    unwaived = 0
+    for name, miss in misses:
+        waiver = known_issues.target(args.known, name)
+        print(f"MISS  {miss}" + (f" (known issue, target {name}: {waiver})" if waiver else ""))
+        unwaived += waiver is None
+    print("COVERAGE FAILED" if errors or unwaived else "COVERAGE PASSED")
+    return 1 if errors or unwaived else 0
 
 
 if __name__ == "__main__":
