@@ -17,8 +17,24 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  --ours common/macros/fakeram7_256x32.sv \
 	  pkg/sct_cfg_$*.sv -F sct_files.f
 
-# A unit testbench under the second simulator.
+# SECOND SIMULATOR
+# Every unit testbench, with its bound checkers, and one top-level test through the C++
+# harness. Poppy exits 1 on $error or a failed assertion, and a run that prints no pass line
+# fails too.
+POPPY_TOP_TESTS ?= int_ops
+
+.PHONY: second-sim poppy-top
+
+second-sim: $(addprefix poppy-unit-,$(UNIT_TESTS)) poppy-top
+
 poppy-unit-%:
 	@mkdir -p $(BUILD)/poppy/$*
-	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors; fi
-	$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors
+	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors > /dev/null; fi
+	@$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors \
+	  > $(BUILD)/poppy/$*/run.log 2>&1 && grep -q "TEST PASSED" $(BUILD)/poppy/$*/run.log \
+	  && echo "poppy unit-$*: PASS" \
+	  || { tail -30 $(BUILD)/poppy/$*/run.log; echo "poppy unit-$*: FAIL, see $(BUILD)/poppy/$*/run.log"; exit 1; }
+
+poppy-top:
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/poppy/top --builds small --only $(POPPY_TOP_TESTS) \
+	  --known /dev/null --jobs $(JOBS) --verilator "$(POPPY) verilate"
