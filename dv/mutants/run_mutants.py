@@ -33,7 +33,7 @@ def run_test(tree, test, jobs, support):
     elif kind == "top":
         # The support objects come from the unmutated tree, because mutants change rtl/ only.
         command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known", "/dev/null",
-                   "--only", name, "-j", jobs, "--support", str(support), "--quick-build", "--stop-early"]
+                   "--only", name, "-j", jobs, "--support", str(support), "--stop-early"]
     else:
         raise SystemExit(f"unknown test kind in '{test}'")
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
@@ -112,6 +112,7 @@ def main():
 
     build = pathlib.Path(args.build).resolve()
     support = build / "support"
+    # Each copy is built in its own folder, so the cache takes paths below the mutant folder as equal.
     os.environ.update(CCACHE_DIR=str(build / "ccache"), CCACHE_BASEDIR=str(build), CCACHE_NOHASHDIR="1",
                       CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     if shutil.which("ccache"):

@@ -87,14 +87,13 @@ def build_tools(out, support):
             sys.exit(f"build of {name} failed, see {out}/{name}.log")
 
 
-# Optimization of the generated model. The test builds take -O2 on the hot half of the model.
-# A mutant runs one test, so its build takes -O1 and leaves the generated files ungrouped, so
-# that a compiler cache (OBJCACHE) can serve every file the mutation did not change.
-FULL_OPT = ["OPT_FAST=-O2", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
-QUICK_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# The generated model is compiled at -O1 and its start-up code at -O0, because a build costs far
+# more than the tests run on it. Its files are compiled one by one, so that a compiler cache
+# (OBJCACHE) serves every file that a mutation did not change.
+MODEL_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
-def build_harness(out, build, jobs, support, filelist=None, coverage=False, quick=False, verilator="verilator"):
+def build_harness(out, build, jobs, support, filelist=None, coverage=False, verilator="verilator"):
     # Sources are named relative to the tree, so the generated code is the same in every copy.
     obj = os.path.join(out, f"obj_{build}")
     os.makedirs(obj, exist_ok=True)
@@ -107,14 +106,13 @@ def build_harness(out, build, jobs, support, filelist=None, coverage=False, quic
         cflags += " -DSCT_BUILD_LARGE"
     cov = ["--coverage-line", "--coverage-user", "dv/coverage/sct_cov_dump.sv",
            "dv/coverage/sct_cov_dump.cpp"] if coverage else []
-    make_flags = QUICK_OPT if quick else FULL_OPT
     cmd = [*shlex.split(verilator), "--cc", "--exe", "--build", "-j", str(jobs), "--assert", "--x-initial", "unique",
            "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "sct_core",
            "-Irtl", "-F" if filelist is None else "-f", flist, *checkers,
            os.path.join(tb, "sct_trace_probe.sv"), os.path.join(tb, "sct_ctx_probe.sv"),
            os.path.join(tb, "sct_tb_bind.sv"), *cov, os.path.join(tb, "sct_tb_main.cpp"),
-           os.path.join(support, "libsct_tb.a"), "-CFLAGS", cflags, *(["--output-groups", "0"] if quick else []),
-           *[f for flag in make_flags for f in ("-MAKEFLAGS", flag)], "-Mdir", obj, "-o", "Vsct_tb"]
+           os.path.join(support, "libsct_tb.a"), "-CFLAGS", cflags, "--output-groups", "0",
+           *[f for flag in MODEL_OPT for f in ("-MAKEFLAGS", flag)], "-Mdir", obj, "-o", "Vsct_tb"]
     log = os.path.join(out, f"verilate_{build}.log")
     print(f"building the {build} harness", flush=True)
     if run(cmd, log, cwd=ROOT) != 0:
@@ -212,7 +210,6 @@ def main():
     parser.add_argument("--filelist", help="file list used instead of rtl/sct_<build>.f")
     parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
     parser.add_argument("--support", help="support objects already built by build_support")
-    parser.add_argument("--quick-build", action="store_true", help="cheaper optimization, for a single test")
     parser.add_argument("--stop-early", action="store_true", help="end a harness run at its first error")
     parser.add_argument("--verilator", default="verilator", help="command that takes Verilator's options")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
@@ -243,8 +240,7 @@ def main():
         if args.reuse and os.path.exists(existing):
             harness = existing
         elif needs_core:
-            harness = build_harness(out, build, args.jobs, support, args.filelist, args.coverage, args.quick_build,
-                                    args.verilator)
+            harness = build_harness(out, build, args.jobs, support, args.filelist, args.coverage, args.verilator)
         else:
             harness = None
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
