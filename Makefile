@@ -11,12 +11,23 @@ RUMUR ?= rumur
 CC ?= cc
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+
+# Compiler cache for the generated C++, when it is installed. The runtime library of the
+# simulator is then compiled once for all unit testbenches, and a mutant recompiles only what
+# its mutation changed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(abspath $(BUILD))
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 KNOWN_ISSUES := dv/known_issues.txt
 
-# Tool-specific targets: elab, synthesis and the second simulator.
+# Tool-specific targets: elab, synthesis and the second simulator (second-sim).
 include tools/flow.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test unit top elab mutants coverage formal formal-long model clean
+.PHONY: all ci lint lint-verilator lint-slang test unit top second-sim elab mutants coverage formal formal-long model clean
 
 all: ci
 
@@ -38,25 +49,27 @@ lint-slang:
 	done
 
 # TESTS
-test: unit top
+# The tests run on coverage builds, so make coverage measures these same runs when the sources
+# have not changed since.
+test: unit top second-sim
 
-# Unit testbenches build four at a time.
 unit:
-	@$(MAKE) --no-print-directory -j4 $(addprefix unit-,$(UNIT_TESTS)) JOBS=2
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_TESTS))
 
 unit-%:
-	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs 1 --coverage
 
 top:
-	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS) --coverage
 
 # COVERAGE
 coverage:
-	@$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov --known $(KNOWN_ISSUES) --jobs $(JOBS)
+	@$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov --test-build $(BUILD) --known $(KNOWN_ISSUES) --jobs $(JOBS)
 
 # MUTANTS
+# One mutant per job, each built on a single core.
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --known $(KNOWN_ISSUES) --jobs 2 --parallel 4
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --known $(KNOWN_ISSUES) --jobs 1 --parallel $(JOBS)
 
 # FORMAL
 # Each entry is <folder>:<task>; the bounded latency task of sct_converge runs outside CI.
