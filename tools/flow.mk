@@ -18,10 +18,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  pkg/sct_cfg_$*.sv -F sct_files.f
 
 # SECOND SIMULATOR
-# Every unit testbench, with its bound checkers, and one top-level test through the C++
-# harness. Poppy exits 1 on $error or a failed assertion, and a run that prints no pass line
-# fails too.
-POPPY_TOP_TESTS ?= int_ops
+# Every unit testbench with its bound checkers, and a few short top-level tests through the C++
+# harness (poppy verilate), all with assertions on. Poppy exits 1 on $error or a failed
+# assertion, and a run that prints no pass line fails too.
+POPPY_TOP_TESTS ?= int_ops,fp_ops,sfu,coalesced_bp,misaligned,smem,atomics,mshr_full,bar_diverge,illegal_insn,reset_mid_traffic,gen_mem
 
 .PHONY: second-sim poppy-top
 
