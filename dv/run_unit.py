@@ -23,6 +23,8 @@ def main():
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--coverage", action="store_true", help="count lines, branches and cover points")
+    parser.add_argument("--ungrouped", action="store_true",
+                        help="compile the generated files one by one, for a compiler cache")
     parser.add_argument("--strict", action="store_true",
                         help="ignore the known-issues list and report a build failure as 3")
     args = parser.parse_args()
@@ -42,7 +44,8 @@ def main():
     steps = []
     if generator.exists():
         steps.append([sys.executable, str(generator), str(vectors)])
-    steps.append(["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []), "-j", args.jobs,
+    steps.append(["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []),
+                  *(["--output-groups", "0"] if args.ungrouped else []), "-j", args.jobs,
                   "-f", str(source / "tb.f"), "--top-module", f"tb_{args.unit}", "-Mdir", str(build / "obj"),
                   "-o", "sim"])
     steps.append([str(build / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",

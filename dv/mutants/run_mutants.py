@@ -29,7 +29,7 @@ def run_test(tree, test, jobs, support):
     kind, _, name = test.partition(":")
     if kind == "unit":
         command = [sys.executable, "dv/run_unit.py", "--unit", name, "--build", "build/unit",
-                   "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict"]
+                   "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict", "--ungrouped"]
     elif kind == "top":
         # The support objects come from the unmutated tree, because mutants change rtl/ only.
         command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known", "/dev/null",
@@ -119,19 +119,25 @@ def main():
         os.environ["OBJCACHE"] = "ccache"
 
     # UNMUTATED TREE
-    # Its harness build fills the compiler cache, and each top-level test must pass on it, or a
-    # failure of that test would prove nothing about a mutant.
-    top_tests = sorted({row["test"] for row in rows if row["test"].startswith("top:")})
+    # Every test of the table must pass on an unmutated copy, or its failure on a mutant would
+    # prove nothing. These builds also fill the compiler cache.
+    base = build / "unmutated"
+    copy_tree(base)
+    tests = sorted({row["test"] for row in rows})
+    top_tests = [test[4:] for test in tests if test.startswith("top:")]
+    checks = [test for test in tests if test.startswith("unit:")]
     if top_tests:
         run_top.build_support(str(support), int(args.jobs))
-        base = build / "unmutated"
-        copy_tree(base)
-        code, output = run_test(base, "top:" + ",".join(t[4:] for t in top_tests), str(args.parallel * int(args.jobs)),
-                                support)
-        print(output.strip(), flush=True)
+        checks.append("top:" + ",".join(top_tests))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        results = list(pool.map(lambda test: run_test(base, test, args.jobs, support), checks))
+    for test, (code, output) in zip(checks, results):
+        print(f"unmutated {test}: {'PASS' if code == 0 else 'FAIL'}", flush=True)
         if code != 0:
-            print("mutants: the unmutated tree fails the tests of the table, so no mutant is run")
-            return 1
+            print(output[-3000:])
+    if any(code != 0 for code, _ in results):
+        print("mutants: the unmutated tree fails tests of the table, so no mutant is run")
+        return 1
 
     counts = dict.fromkeys(("killed", "waived", "listed", "survived", "error"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
