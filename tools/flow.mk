@@ -38,3 +38,19 @@ poppy-unit-%:
 poppy-top:
 	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/poppy/top --builds small --only $(POPPY_TOP_TESTS) \
 	  --known /dev/null --jobs $(JOBS) --verilator "$(POPPY) verilate"
+
+# SYNTHESIS
+# Full-size builds at the slow corner; the summary lands in $(BUILD)/synth/<build>/report.txt.
+SYNTH_THREADS ?= $(JOBS)
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@rm -rf $(BUILD)/synth/$* && mkdir -p $(BUILD)/synth/$*
+	@echo "synth $*"
+	@$(GATESYN) tools/synth.tcl $* $(abspath $(BUILD))/synth/$* $(SYNTH_THREADS) \
+	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@$(PYTHON) tools/synth_report.py $(BUILD)/synth/$* $*
+
