@@ -249,6 +249,9 @@ def reusable(folders, known, newest):
     dats = []
     for folder, name in folders:
         dat, log = folder / "coverage.dat", folder / "run.log"
+        if name in known and not dat.exists() and log.exists() and log.stat().st_mtime > newest:
+            print(f"NOTE  {name} is a known issue and stopped before writing coverage data, so it is not counted")
+            continue
         if not dat.exists() or dat.stat().st_mtime < newest or not log.exists():
             return None
         lines = log.read_text(errors="replace").splitlines()
@@ -276,10 +279,13 @@ def run_tests(args, out, build, newest, errors):
     if subprocess.run(command, cwd=ROOT).returncode != 0:
         errors.append(f"top-level tests on the {build} build failed")
     dats = []
+    known = known_issues.tests(args.known)
     for name in tests:
         dat = folder / name / "coverage.dat"
         if dat.exists():
             dats.append(dat)
+        elif name in known:
+            print(f"NOTE  {build}/{name} is a known issue and stopped before writing coverage data, so it is not counted")
         else:
             errors.append(f"{build}/{name} wrote no coverage data (crash or time-out)")
     return dats
