@@ -17,11 +17,27 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  --ours common/macros/fakeram7_256x32.sv \
 	  pkg/sct_cfg_$*.sv -F sct_files.f
 
-# A unit testbench under the second simulator.
+# SECOND SIMULATOR
+# Every unit testbench with its bound checkers, and a few short top-level tests through the C++
+# harness (poppy verilate), all with assertions on. Poppy exits 1 on $error or a failed
+# assertion, and a run that prints no pass line fails too.
+POPPY_TOP_TESTS ?= int_ops,fp_ops,sfu,coalesced_bp,misaligned,smem,atomics,mshr_full,bar_diverge,illegal_insn,reset_mid_traffic,gen_mem
+
+.PHONY: second-sim poppy-top
+
+second-sim: $(addprefix poppy-unit-,$(UNIT_TESTS)) poppy-top
+
 poppy-unit-%:
 	@mkdir -p $(BUILD)/poppy/$*
-	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors; fi
-	$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors
+	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/poppy/$*/vectors > /dev/null; fi
+	@$(POPPY) sim -f dv/unit/$*/tb.f --top tb_$* --seed 1 +vectors=$(BUILD)/poppy/$*/vectors \
+	  > $(BUILD)/poppy/$*/run.log 2>&1 && grep -q "TEST PASSED" $(BUILD)/poppy/$*/run.log \
+	  && echo "poppy unit-$*: PASS" \
+	  || { tail -30 $(BUILD)/poppy/$*/run.log; echo "poppy unit-$*: FAIL, see $(BUILD)/poppy/$*/run.log"; exit 1; }
+
+poppy-top:
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/poppy/top --builds small --only $(POPPY_TOP_TESTS) \
+	  --known /dev/null --jobs $(JOBS) --verilator "$(POPPY) verilate"
 
 # SYNTHESIS
 # Full-size builds at the slow corner; the summary lands in $(BUILD)/synth/<build>/report.txt.
