@@ -418,6 +418,8 @@ A. Order waiters woken one at a time deadlock.
    instruction, then exiting. Read latency 128 cycles, no other traffic. The CTA must
    complete.
 
+   Top-level test ``order_wake`` (read latency 128, at most one read of a line outstanding).
+
 B. The FENCE guarantee was stated at the FENCE's completion, which the design does not give.
 
    1. Warp 1's FENCE reaches the L1D and waits.
@@ -432,6 +434,10 @@ B. The FENCE guarantee was stated at the FENCE's completion, which the design do
    accept either value for the fencing warp's next load of L, and must require the new value
    when the write was made before the FENCE was issued.
 
+   Top-level test ``fence_race``. The RTL gives the stronger rule (the FENCE also waits for
+   the refill), so the model's acceptance of the old value is never exercised, and no test
+   may require the stronger rule because it is not specified.
+
 C. DR-09, with the FENCE not waiting for misses.
 
    1. Warp 1 loads line L. Its refill reads the old value.
@@ -442,6 +448,8 @@ C. DR-09, with the FENCE not waiting for misses.
    Test: as in the design review, the harness writes L between the AR of a refill of L and
    the FENCE. Read latency 128 cycles.
 
+   Top-level test ``fence_refill``.
+
 D. An atomic issued behind an aq atomic of its warp needs a second fence. The first model
    stopped on this with an assertion, with room for one fence per warp. The RTL queues both
    fences in the LSU's fence queue instead, and the models now do the same and pass.
@@ -450,6 +458,9 @@ D. An atomic issued behind an aq atomic of its warp needs a second fence. The fi
    counter in another line and a load of data guarded by the lock. The harness writes the
    data behind the core just before it answers the ``amoswap``. The load must see it, and
    must wait for both fences.
+
+   Top-level test ``acquire_chain`` (atomic latency 40). The scheduler hold of the first
+   model does not exist in the RTL, so no kernel reaches it.
 
 E. Without forwarding to the decide stage, two loads of one line in consecutive cycles both
    miss.
@@ -463,6 +474,8 @@ E. Without forwarding to the decide stage, two loads of one line in consecutive 
    the two line requests in consecutive cycles. A monitor on the AR channel fails if two
    reads of one line are outstanding, and the values must match.
 
+   Top-level test ``same_line`` (read latency 60, at most one read of a line outstanding).
+
 F. A merge in the cycle of the last beat is left on a freed MSHR.
 
    1. Warps 1 and 0 load line L. Warp 1 takes the MSHR and warp 0 merges.
@@ -473,6 +486,8 @@ F. A merge in the cycle of the last beat is left on a freed MSHR.
    Test: one warp loads a line and then loads it again in a loop of independent loads, while
    a second warp's load started the refill. Latency sweep. The CTA must complete and every
    value must be right.
+
+   Top-level test ``merge_fill`` (latency sweep of 16).
 
 G. A merge in the cycle its queued miss moves is left behind.
 
@@ -488,6 +503,9 @@ G. A merge in the cycle its queued miss moves is left behind.
    Test: a gather kernel that keeps every MSHR busy and the miss queue non-empty, with two
    warps loading lines that are queued. Latency sweep. The CTA must complete.
 
+   Top-level test ``queued_merge``, which reaches the refusal and its wake-up by the dequeue,
+   because the merge itself cannot happen in the RTL.
+
 H. The queue head and a new miss take one MSHR.
 
    1. Warp 1's load of M takes the MSHR. Warp 0's load of L is queued.
@@ -497,6 +515,8 @@ H. The queue head and a new miss take one MSHR.
 
    Test: a copy kernel with a stride of one line per lane on the Small build, so that all 32
    MSHRs and the miss queue stay full, at 128-cycle latency. Every loaded value is checked.
+
+   Top-level tests ``miss_copy`` and ``miss_copy_bp`` (with AXI backpressure and jitter).
 
 I. An AR hold count that includes a write answered in its own cycle never reaches zero.
 
@@ -510,6 +530,8 @@ I. An AR hold count that includes a write answered in its own cycle never reache
    Atomic-port latency sweep. The same case with stores needs a write-response latency
    sweep.
 
+   Top-level test ``amo_line_load`` (atomics and stores, latency sweep of 8).
+
 J. A refusal that arrives in the cycle of the free it waits for is lost if that cycle's
    count is not applied to it.
 
@@ -520,6 +542,8 @@ J. A refusal that arrives in the cycle of the free it waits for is lost if that 
    Test: a store refused behind a load miss of the same line, with a latency sweep so that
    the report and the last beat meet. The scheduler's replay queue already applies the rule.
 
+   Top-level test ``store_refill`` (latency sweep of 64).
+
 K. A FENCE that completes in the cycle of its last MSHR's install keeps a stale line.
 
    1. Warp 1's load of L takes the MSHR. Its refill reads the old value.
@@ -529,6 +553,8 @@ K. A FENCE that completes in the cycle of its last MSHR's install keeps a stale 
    4. Warp 0's load of L hits the old value.
 
    Test: the DR-09 test with a latency sweep.
+
+   Top-level test ``fence_refill_sweep`` (latency sweep of 17).
 
 What the models leave out
 -------------------------
