@@ -24,6 +24,7 @@ const
   ARRIVAL_SEES_WAKE: true;     -- a refusal arriving with a free of its resource is woken
   ORDER_WAKES_ALL: true;       -- a free wakes every order waiter, not only the oldest
   FENCE_DONE_AFTER_FREE: true; -- a fence completes after the cycle its last MSHR frees
+  STALE_ON_INVALIDATE: true;   -- MSHRs open at an invalidation install nothing, take no merges
 
 type
   warp_t: scalarset(WARPS);
@@ -74,7 +75,8 @@ type
 
   lookup_rec: record
     hit: boolean;
-    mshr_hit: boolean;
+    busy: boolean;           -- the line has an MSHR, stale or not
+    mshr_hit: boolean;       -- the line has a fresh MSHR, which takes merges
     mshr: mshr_t;
     queued: boolean;
     holds: hold_t;
@@ -97,6 +99,8 @@ type
     hold: hold_t;            -- writes and atomics to the line still unanswered
     ar_sent: boolean;
     fence_wait: boolean;     -- present when the running fence started
+    stale: boolean;          -- open at the end of the last invalidation cycle
+    behind: boolean;         -- checker: its data is older than a later invalidation
   end;
 
   queue_rec: record
@@ -238,9 +242,9 @@ begin
   return exists i: op_t do warp[w].ops[i].st = OP_ACCEPTED end;
 end;
 
-function line_has_mshr(l: line_t): boolean;
+function line_has_fresh_mshr(l: line_t): boolean;
 begin
-  return exists m: mshr_t do mshr[m].valid & mshr[m].line = l end;
+  return exists m: mshr_t do mshr[m].valid & !mshr[m].stale & mshr[m].line = l end;
 end;
 
 function line_queued(l: line_t): boolean;
@@ -279,10 +283,11 @@ procedure look_up(l: line_t; c: cache_tab; ms: mshr_tab; qs: queue_tab; ws: wtra
 var n: hold_t;
 begin
   found.hit := c[l].valid;
+  found.busy := exists m: mshr_t do ms[m].valid & ms[m].line = l end;
   found.mshr_hit := false;
   undefine found.mshr;
   for m: mshr_t do
-    if ms[m].valid & ms[m].line = l then
+    if ms[m].valid & !ms[m].stale & ms[m].line = l then
       found.mshr_hit := true;
       found.mshr := m;
     end;
@@ -396,6 +401,8 @@ begin
   undefine mshr[m].hold;
   undefine mshr[m].ar_sent;
   undefine mshr[m].fence_wait;
+  undefine mshr[m].stale;
+  undefine mshr[m].behind;
 end;
 
 procedure clear_prt(p: prt_t);
@@ -631,6 +638,7 @@ var old_last_free: last_free_rec;
 var wake: array[res_t] of 0..PRT + 2;
 var fill_line: line_t;
 var fill_data: ver_t;
+var fill_stale: boolean;
 var b_line: line_t;
 var a_line: line_t;
 var moved: boolean;
@@ -682,6 +690,7 @@ begin
   end;
   for res: res_t do wake[res] := 0; end;
   moved := false;
+  fill_stale := false;
   invalidate := false;
   evict := false;
   fence_now := false;
@@ -699,6 +708,9 @@ begin
     assert old_mshr[m].valid & old_mshr[m].ar_sent "R data for an MSHR that has no read out";
     fill_line := old_mshr[m].line;
     fill_data := r[m].data;
+    fill_stale := old_mshr[m].stale;
+    cover "stale MSHR answers a request" fill_stale & exists p: prt_t do
+      old_prt[p].valid & !old_prt[p].filled & old_prt[p].linked & old_prt[p].mshr = m end;
     r[m].valid := false;
     undefine r[m].data;
     for p: prt_t do
@@ -738,7 +750,6 @@ begin
     a_line := old_atomq[0].line;
     acked[a_line] := vmax(acked[a_line], old_atomq[0].ver);
     if old_atomq[0].aq then
-      raise_floor(old_atomq[0].warp);
       fence_now := true;
       fence_warp := old_atomq[0].warp;
       fence_op := old_atomq[0].op;
@@ -814,6 +825,8 @@ begin
       mshr[target].hold := holds;
       mshr[target].ar_sent := false;
       mshr[target].fence_wait := old_queue[0].fence_wait;
+      mshr[target].stale := false;
+      mshr[target].behind := false;
       for p: prt_t do
         if old_prt[p].valid & !old_prt[p].filled & !old_prt[p].linked
            & old_prt[p].line = move_line then
@@ -838,6 +851,7 @@ begin
      & (forall t: wtrack_t do !(old_wtrack[t].valid & old_wtrack[t].fence_wait) end)
      & (forall a: atomq_t do !(old_atomq[a].valid & old_atomq[a].fence_wait) end) then
     invalidate := true;
+    raise_floor(fq[0].warp);
     retire(fq[0].warp, fq[0].op);
     pop_fence();
     fence_busy := false;
@@ -924,12 +938,16 @@ begin
           mshr[target].hold := holds;
           mshr[target].ar_sent := false;
           mshr[target].fence_wait := false;
+          mshr[target].stale := false;
+          mshr[target].behind := false;
+          cover "second MSHR for a line" MSHRS < 2 | found.busy;
           snapshot(dw, i);
           add_prt(dw, i, l, at);
           prt[at].linked := true;
           prt[at].mshr := target;
         elsif !old_queue[QUEUE - 1].valid then
           cover "miss queued" true;
+          cover "miss queued behind a stale MSHR of its line" found.busy;
           for q: queue_t do
             if !placed & !queue[q].valid then
               queue[q].valid := true;
@@ -949,7 +967,7 @@ begin
       end;
 
     case ST:
-      if found.mshr_hit | found.queued then
+      if found.busy | found.queued then
         cover "store refused in the cycle its MSHR frees" beat & found.mshr_hit & found.mshr = m;
         outcome.kind := RP_REFUSE;
         outcome.res := RES_ORDER;
@@ -977,7 +995,7 @@ begin
       end;
 
     case AMO, AMO_AQ:
-      if found.mshr_hit | found.queued then
+      if found.busy | found.queued then
         outcome.kind := RP_REFUSE;
         outcome.res := RES_ORDER;
       elsif old_atomq[ATOMQ - 1].valid then
@@ -1009,7 +1027,6 @@ begin
     case FENCE:
       assert !in_flight(dw, ST) & !in_flight(dw, AMO) & !in_flight(dw, AMO_AQ)
         "FENCE reached the L1D with writes of its warp in flight";
-      raise_floor(dw);
     end;
 
     if held then
@@ -1033,15 +1050,28 @@ begin
     cache[evict_line].valid := false;
     undefine cache[evict_line].data;
   end;
-  if beat then
+  if beat & !fill_stale then
+    assert !old_mshr[m].behind "data read before an invalidation installed";
     cache[fill_line].valid := true;
     cache[fill_line].data := fill_data;
   end;
   if invalidate then
-    cover "install in the cycle of an invalidation" beat;
+    cover "install in the cycle of an invalidation" beat & !fill_stale;
     for x: line_t do
       cache[x].valid := false;
       undefine cache[x].data;
+    end;
+  end;
+
+  -- The MSHRs open at the start of an invalidation cycle and still open at its end turn stale.
+  -- One allocated in that cycle stays fresh, because its AR leaves after the invalidation.
+  if invalidate then
+    cover "MSHR open at an invalidation" exists x: mshr_t do old_mshr[x].valid & mshr[x].valid end;
+    for x: mshr_t do
+      if old_mshr[x].valid & mshr[x].valid then
+        if STALE_ON_INVALIDATE then mshr[x].stale := true; end;
+        if r[x].valid & r[x].data < mem[mshr[x].line] then mshr[x].behind := true; end;
+      end;
     end;
   end;
 
@@ -1273,21 +1303,35 @@ begin
 end;
 
 -- PROPERTIES
-invariant "one MSHR or queued miss per line"
+-- Stale MSHRs are left out of ownership. A line may have any number of them besides its one
+-- fresh MSHR or queued miss.
+invariant "one fresh MSHR or queued miss per line"
   forall x: mshr_t do forall y: mshr_t do
-    (x != y & mshr[x].valid & mshr[y].valid) -> mshr[x].line != mshr[y].line
+    (x != y & mshr[x].valid & !mshr[x].stale & mshr[y].valid & !mshr[y].stale)
+    -> mshr[x].line != mshr[y].line
   end end
   & forall q: queue_t do forall y: queue_t do
     (q != y & queue[q].valid & queue[y].valid) -> queue[q].line != queue[y].line
   end end
   & forall x: mshr_t do forall q: queue_t do
-    (mshr[x].valid & queue[q].valid) -> mshr[x].line != queue[q].line
+    (mshr[x].valid & !mshr[x].stale & queue[q].valid) -> mshr[x].line != queue[q].line
   end end;
 
-invariant "no line is installed while it has a miss"
+invariant "no line is installed while it has a fresh miss"
   forall x: line_t do
-    cache[x].valid -> !line_has_mshr(x) & !line_queued(x)
+    cache[x].valid -> !line_has_fresh_mshr(x) & !line_queued(x)
   end;
+
+-- A load merges only into a fresh MSHR, and only a fresh MSHR installs, so this and the
+-- assertion at the install keep data read before an invalidation from every request accepted
+-- after it.
+invariant "no fresh MSHR holds data older than an invalidation"
+  forall x: mshr_t do
+    (mshr[x].valid & !mshr[x].stale) -> !mshr[x].behind
+  end;
+
+cover "stale MSHR with data older than its invalidation"
+  exists x: mshr_t do mshr[x].valid & mshr[x].behind end;
 
 invariant "pending requests wait on the miss of their own line"
   forall p: prt_t do

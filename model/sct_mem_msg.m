@@ -22,7 +22,7 @@ const
   EVICT_ON_WRITE: true;         -- stores and atomics evict their line
   FENCE_WAITS_MISSES: true;     -- a fence waits for the misses present when it starts
   ORDER_WAKES_ALL: true;        -- a free wakes every order waiter, not only the oldest
-  FENCE_FLOOR_AT_ARRIVAL: true; -- loads after a FENCE see memory as at its arrival, not its end
+  STALE_ON_INVALIDATE: true;    -- MSHRs open at an invalidation install nothing, take no merges
 
 type
   warp_t: scalarset(WARPS);
@@ -81,6 +81,8 @@ type
     line: line_t;
     ar_sent: boolean;
     fence_wait: boolean;     -- present when the running fence started
+    stale: boolean;          -- open at the last invalidation
+    behind: boolean;         -- checker: its data is older than a later invalidation
   end;
 
   queue_rec: record
@@ -94,6 +96,8 @@ type
     warp: warp_t;
     op: op_t;
     line: line_t;
+    linked: boolean;         -- waits on mshr, else on the queued miss of line
+    mshr: mshr_t;
     filled: boolean;
     data: ver_t;
   end;
@@ -216,6 +220,12 @@ end;
 function line_has_mshr(l: line_t): boolean;
 begin
   return exists m: mshr_t do mshr[m].valid & mshr[m].line = l end;
+end;
+
+-- the MSHR that a load of the line merges into
+function line_has_fresh_mshr(l: line_t): boolean;
+begin
+  return exists m: mshr_t do mshr[m].valid & !mshr[m].stale & mshr[m].line = l end;
 end;
 
 function line_queued(l: line_t): boolean;
@@ -402,6 +412,8 @@ begin
   undefine mshr[m].line;
   undefine mshr[m].ar_sent;
   undefine mshr[m].fence_wait;
+  undefine mshr[m].stale;
+  undefine mshr[m].behind;
 end;
 
 procedure free_queue_head();
@@ -426,6 +438,14 @@ begin
       prt[p].warp := w;
       prt[p].op := i;
       prt[p].line := l;
+      prt[p].linked := false;
+      undefine prt[p].mshr;
+      for m: mshr_t do
+        if mshr[m].valid & !mshr[m].stale & mshr[m].line = l then
+          prt[p].linked := true;
+          prt[p].mshr := m;
+        end;
+      end;
       prt[p].filled := false;
       done := true;
     end;
@@ -499,6 +519,8 @@ begin
     undefine mshr[m].line;
     undefine mshr[m].ar_sent;
     undefine mshr[m].fence_wait;
+    undefine mshr[m].stale;
+    undefine mshr[m].behind;
     ar[m].valid := false;
     undefine ar[m].line;
     r[m].valid := false;
@@ -514,6 +536,8 @@ begin
     undefine prt[p].warp;
     undefine prt[p].op;
     undefine prt[p].line;
+    undefine prt[p].linked;
+    undefine prt[p].mshr;
     undefine prt[p].filled;
     undefine prt[p].data;
   end;
@@ -572,7 +596,7 @@ begin
     elsif line_queued(l) then
       cover "load refused behind a queued miss of its line" true;
       refuse(w, RES_MSHR);
-    elsif line_has_mshr(l) then
+    elsif line_has_fresh_mshr(l) then
       if prt_free() then
         snapshot(w, i);
         add_prt(w, i, l);
@@ -591,6 +615,8 @@ begin
           mshr[m].line := l;
           mshr[m].ar_sent := false;
           mshr[m].fence_wait := false;
+          mshr[m].stale := false;
+          mshr[m].behind := false;
           placed := true;
         end;
       end;
@@ -604,6 +630,10 @@ begin
       end;
       if placed then
         cover "miss queued" line_queued(l);
+        cover "miss beside a stale MSHR of its line"
+          exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
+        cover "second MSHR for a line" MSHRS < 2 | !line_queued(l)
+          & exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
         cover "AR held behind a write or atomic" line_has_mshr(l) & line_writes(l);
         snapshot(w, i);
         add_prt(w, i, l);
@@ -678,9 +708,6 @@ begin
   case FENCE:
     assert !in_flight(w, ST) & !in_flight(w, AMO) & !in_flight(w, AMO_AQ)
       "FENCE reached the L1D with writes of its warp in flight";
-    if FENCE_FLOOR_AT_ARRIVAL then
-      raise_floor(w);
-    end;
     queue_fence(w, i);
     accept(w, false);
   end;
@@ -791,12 +818,20 @@ ruleset m: mshr_t do
     r[m].valid := false;
     undefine r[m].data;
 
-    cache[l].valid := true;
-    cache[l].data := v;
+    if mshr[m].stale then
+      cover "stale MSHR answers a request" exists p: prt_t do
+        prt[p].valid & prt[p].linked & prt[p].mshr = m end;
+    else
+      assert !mshr[m].behind "data read before an invalidation installed";
+      cache[l].valid := true;
+      cache[l].data := v;
+    end;
     for p: prt_t do
-      if prt[p].valid & prt[p].line = l & !prt[p].filled then
+      if prt[p].valid & prt[p].linked & prt[p].mshr = m then
         prt[p].filled := true;
         prt[p].data := v;
+        prt[p].linked := false;
+        undefine prt[p].mshr;
       end;
     end;
 
@@ -806,6 +841,14 @@ ruleset m: mshr_t do
       mshr[m].line := queue[0].line;
       mshr[m].ar_sent := false;
       mshr[m].fence_wait := queue[0].fence_wait;
+      mshr[m].stale := false;
+      mshr[m].behind := false;
+      for p: prt_t do
+        if prt[p].valid & !prt[p].filled & !prt[p].linked & prt[p].line = queue[0].line then
+          prt[p].linked := true;
+          prt[p].mshr := m;
+        end;
+      end;
       free_queue_head();
       wake(RES_MSHR, 1);
     end;
@@ -828,6 +871,8 @@ ruleset p: prt_t do
     undefine prt[p].warp;
     undefine prt[p].op;
     undefine prt[p].line;
+    undefine prt[p].linked;
+    undefine prt[p].mshr;
     undefine prt[p].filled;
     undefine prt[p].data;
     wake(RES_MSHR, 1);
@@ -919,7 +964,6 @@ begin
   undefine atomq[ATOMQ - 1].fence_wait;
 
   if aq then
-    raise_floor(w);
     queue_fence(w, i);
   else
     retire(w, i);
@@ -963,13 +1007,18 @@ rule "fence completes"
   & (forall a: atomq_t do !(atomq[a].valid & atomq[a].fence_wait) end)
 ==>
 begin
+  cover "MSHR open at an invalidation" exists m: mshr_t do mshr[m].valid end;
   for l: line_t do
     cache[l].valid := false;
     undefine cache[l].data;
   end;
-  if !FENCE_FLOOR_AT_ARRIVAL then
-    raise_floor(fq[0].warp);
+  for m: mshr_t do
+    if mshr[m].valid then
+      if STALE_ON_INVALIDATE then mshr[m].stale := true; end;
+      if r[m].valid & r[m].data < mem[mshr[m].line] then mshr[m].behind := true; end;
+    end;
   end;
+  raise_floor(fq[0].warp);
   retire(fq[0].warp, fq[0].op);
   for f: fq_t do
     if f < FENCEQ - 1 then fq[f] := fq[f + 1]; end;
@@ -1004,20 +1053,31 @@ begin
 end;
 
 -- PROPERTIES
-invariant "one MSHR or queued miss per line"
+-- Stale MSHRs are left out of ownership. A line may have any number of them besides its one
+-- fresh MSHR or queued miss.
+invariant "one fresh MSHR or queued miss per line"
   forall m: mshr_t do forall n: mshr_t do
-    (m != n & mshr[m].valid & mshr[n].valid) -> mshr[m].line != mshr[n].line
+    (m != n & mshr[m].valid & !mshr[m].stale & mshr[n].valid & !mshr[n].stale)
+    -> mshr[m].line != mshr[n].line
   end end
   & forall q: queue_t do forall n: queue_t do
     (q != n & queue[q].valid & queue[n].valid) -> queue[q].line != queue[n].line
   end end
   & forall m: mshr_t do forall q: queue_t do
-    (mshr[m].valid & queue[q].valid) -> mshr[m].line != queue[q].line
+    (mshr[m].valid & !mshr[m].stale & queue[q].valid) -> mshr[m].line != queue[q].line
   end end;
 
-invariant "no line is installed while it has a miss"
+invariant "no line is installed while it has a fresh miss"
   forall l: line_t do
-    cache[l].valid -> !line_has_mshr(l) & !line_queued(l)
+    cache[l].valid -> !line_has_fresh_mshr(l) & !line_queued(l)
+  end;
+
+-- A load merges only into a fresh MSHR, and only a fresh MSHR installs, so this and the
+-- assertion at the install keep data read before an invalidation from every request accepted
+-- after it.
+invariant "no fresh MSHR holds data older than an invalidation"
+  forall m: mshr_t do
+    (mshr[m].valid & !mshr[m].stale) -> !mshr[m].behind
   end;
 
 invariant "every waiting request is in the queue of waiters once"
@@ -1040,7 +1100,12 @@ cover "two refills in flight"
       m != n & mshr[m].valid & mshr[m].ar_sent & mshr[n].valid & mshr[n].ar_sent
     end end;
 
-invariant "pending requests belong to an outstanding miss until filled"
+invariant "pending requests wait on the miss of their own line until filled"
   forall p: prt_t do
-    (prt[p].valid & !prt[p].filled) -> (line_has_mshr(prt[p].line) | line_queued(prt[p].line))
+    (prt[p].valid & !prt[p].filled)
+    -> (prt[p].linked & mshr[prt[p].mshr].valid & mshr[prt[p].mshr].line = prt[p].line)
+       | (!prt[p].linked & line_queued(prt[p].line))
   end;
+
+cover "stale MSHR with data older than its invalidation"
+  exists m: mshr_t do mshr[m].valid & mshr[m].behind end;
