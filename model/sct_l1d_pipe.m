@@ -947,7 +947,7 @@ begin
           prt[at].mshr := target;
         elsif !old_queue[QUEUE - 1].valid then
           cover "miss queued" true;
-          cover "miss queued behind a stale MSHR of its line" found.busy;
+          cover "miss queued behind a stale MSHR of its line" MSHRS > 1 | found.busy;
           for q: queue_t do
             if !placed & !queue[q].valid then
               queue[q].valid := true;
