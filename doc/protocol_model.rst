@@ -11,7 +11,12 @@ rules as first written they found a deadlock in the wake-up of order waiters, a 
 guarantee stated more strongly than the design gives, a second fence per warp that the L1D
 had no room for, and seven same-cycle cases that the L1D pipeline must handle. Each is listed
 below with its fix and the test that should reproduce it. The models were then brought into
-line with the L1D and LSU RTL, rule by rule, as the comparison below records.
+line with the L1D and LSU RTL, rule by rule, as the comparison below records. Last, the stale
+MSHRs of the L1D were added to both models, and with them the FENCE rule that the L1D gives
+(loads after a fence see the L2 as it was when the fence completed). Both models pass with
+them at their default sizes. With two MSHRs the message model finds that a stale MSHR can
+answer a load with a newer value than a later load of the same thread to the same word gets
+from a fresh refill of the line (trace M). This is not fixed.
 
 Message model
 -------------
@@ -39,6 +44,13 @@ atomics present, and it completes, invalidates every line and retires its instru
 of them are gone. An aq atomic queues its fence when its response arrives and retires at the
 fence's completion.
 
+The completion also marks every open MSHR stale. A stale MSHR still sends its AR, answers the
+requests that merged into it before and frees as any other, but it installs nothing and takes
+no merges. A later load miss to its line therefore takes a second MSHR or, with every MSHR
+busy, joins the miss queue. A store or atomic to a line with a stale MSHR is refused for order,
+and a later fence waits for a stale MSHR as for any other. Pending requests record the MSHR
+they wait on, so that the fill of a stale MSHR answers only its own requests.
+
 The AXI read channel has one outstanding read per MSHR ID. The L2 reads the line when it
 takes the AR, and the R data of different IDs return in any order. Writes use one ID, so the
 L2 performs them and answers them in order, and the write tracker frees in order. The atomic
@@ -61,6 +73,8 @@ every table as it stood at the start of the cycle:
 - the running fence completes and invalidates every line once every MSHR, queued miss, write
   and atomic that it marked at its start has gone in an earlier cycle, or else the queue head
   starts if no fence is running;
+- an invalidation marks stale the MSHRs that were open at the start of its cycle and are still
+  open at its end (an MSHR allocated in that cycle stays fresh, because its AR leaves later);
 - the decide stage accepts or refuses the request that was in the tag stage in the previous
   cycle, and its report reaches the scheduler in the next cycle;
 - the scheduler wakes waiters with this cycle's free counts and takes last cycle's reports.
@@ -82,15 +96,21 @@ expect fails an assertion (R data for an MSHR with no read out, a B or atomic re
 nothing outstanding, a report for a warp with no request, an ARID reused while its read is
 outstanding).
 
-- Ownership: no line has two MSHRs, two queued misses or one of each, no line is installed
-  while it has a miss, and every pending request waits on the miss of its own line.
+- Ownership: no line has two fresh MSHRs, two queued misses or one of each, no line is
+  installed while it has a fresh MSHR or a queued miss, and every pending request waits on the
+  miss of its own line. Stale MSHRs are left out, so a line may have any number of them.
 - Data: a load or atomic returns the value of the latest store or atomic of its thread to
   that word, or a later value. It returns no value from a later access of its thread, and a
   later load of the thread never returns an older value than an earlier one.
 - Order: the writes of one thread to one word reach memory in program order.
-- FENCE and aq: a load after a FENCE sees at least what the L2 held when the FENCE entered the
-  fence queue, and a load after an aq atomic sees at least what the L2 held when the atomic's response
-  arrived.
+- FENCE and aq: a load after a FENCE or an aq atomic sees at least what the L2 held when its
+  fence completed and invalidated the cache. This is the L1D's rule. For a FENCE it is also the
+  interface specification's, and for an aq atomic it implies the specification's (the L2 at
+  the atomic's response).
+- Stale data: at each invalidation the checker marks the open MSHRs whose read data are older
+  than the L2 (the line was written between the L2's read and the invalidation). No marked MSHR
+  is fresh, and none installs its line, so data read before an invalidation reach only the
+  requests accepted before it.
 - Atomics seen by other warps: a load accepted after an atomic's response has arrived
   returns that atomic's result or a later value (the row of the interface specification's
   table for an atomic and a load miss of other warps).
@@ -108,7 +128,9 @@ that waits for a later atomic of its own warp, an atomic held for the atomic que
 refused behind a queued miss of its line (in the pipeline, in the cycle that miss moves), a
 merge in the cycle its MSHR frees, a miss in the cycle a write to its line is answered, a store
 refused in the cycle its MSHR frees, a line request and an install in the cycle of an
-invalidation.
+invalidation, an MSHR open at an invalidation, a stale MSHR answering a request, a stale MSHR
+whose data are older than the invalidation, and a load miss beside a stale MSHR of its line
+(queued at one MSHR, a second MSHR at two).
 
 Sizes and results
 -----------------
@@ -131,40 +153,42 @@ default configuration is the one in the files, and ``make model`` runs the two d
      - 3
      - 1, 1, 3
      - 2 per warp
-     - 1,614,953
-     - 138 s
+     - 1,575,440
+     - 118 s
      - 164 MB
    * - Message, two MSHRs
      - 3
      - 2, 1, 3
      - 2 per warp
-     - 1,756,675
-     - 45 s
-     - 165 MB
+     - 917,629 (fails)
+     - 36 s
+     - 94 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
-     - 912,019
-     - 177 s
-     - 85 MB
+     - 932,866
+     - 89 s
+     - 86 MB
    * - Pipeline, three lines
      - 3
      - 1, 1, 3
      - 2 per warp
-     - 2,008,674
-     - 125 s
-     - 180 MB
+     - 2,026,119
+     - 204 s
+     - 197 MB
    * - Pipeline, two MSHRs
      - 3
      - 2, 1, 4
      - 2 per warp
-     - 2,111,648
-     - 182 s
+     - 2,130,343
+     - 220 s
      - 205 MB
 
-All pass, with every cover hit. The times were measured with two checker threads on an
-8-thread machine shared with other jobs (load average 14 to 30), so they vary between runs.
+All pass, with every cover hit, except the message model with two MSHRs, which stops on
+trace M after the states shown. The figures are for the models with stale MSHRs. The times
+were measured with two checker threads on an 8-thread machine shared with other jobs (load
+average 13 to 22), so they vary between runs.
 The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
 so the default was cut to two lines and the three-line runs are made by hand. The two-MSHR
 configurations set ``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``,
@@ -180,7 +204,7 @@ Each run was made with these commands, from the repository root:
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
 The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs.
-At the lower load it took 2 min 17 s in all (39 s and 51 s of checking). The verifier exits
+It took 2 min 53 s in all (65 s and 44 s of checking, the rest compiling). The verifier exits
 with 0 when it finds no error and every cover is hit.
 
 The earlier models, with one fence per warp and the other rules that the comparison below
@@ -191,8 +215,9 @@ Rules checked by removal
 ------------------------
 
 Each rule below is a switch in a model. With the switch off, the checker should fail, so that
-no rule is left unchecked and no property passes vacuously. All were run on the present models
-at the default sizes, and each failure came within 11 seconds. The first failure found depends
+no rule is left unchecked and no property passes vacuously. All were run again on the models
+with stale MSHRs, at the default sizes and with one checker thread, and each failure came
+within 90 seconds. The first failure found depends
 on the order in which the threads of the checker explore, so a run may report another symptom
 of the same fault.
 
@@ -217,15 +242,12 @@ of the same fault.
    * - Stores and atomics evict their line
      - Message
      - A load hits its line before its thread's store reached memory
-   * - A fence waits for the MSHRs and queued misses present at its start
-     - Message
-     - A load returns a value older than its thread may see (DR-09, trace C below)
    * - Order waiters are all woken by an MSHR free
      - Both
      - Deadlock (trace A)
-   * - FENCE visibility is taken at its arrival
-     - Message
-     - A load returns a value older than its thread may see (trace B)
+   * - MSHRs open at an invalidation are stale
+     - Both
+     - A fresh MSHR holds data older than an invalidation (trace L)
    * - The decide stage sees the previous cycle's updates
      - Pipeline
      - Two misses for one line (trace E)
@@ -239,8 +261,8 @@ of the same fault.
      - Pipeline
      - Deadlock (trace J)
 
-Two switches of the pipeline model no longer fail when turned off at the default size, and
-are kept because the RTL has both rules:
+Three switches no longer fail when turned off at the default size, and are kept because the
+RTL has all three rules:
 
 - ``QUEUE_FIRST`` (the queue head takes any free MSHR before a new miss). Its failure, trace H,
   needs a third line, and the default pipeline configuration has two. With three lines and the
@@ -248,7 +270,11 @@ are kept because the RTL has both rules:
 - ``FENCE_DONE_AFTER_FREE`` (a fence completes after the cycle its last MSHR frees). With the
   RTL's order of valid-bit updates the invalidation also removes a line installed in its own
   cycle, so trace K cannot happen even when the fence completes in the cycle of the last
-  beat. The run without the switch passes (921,222 states). The RTL keeps both protections.
+  beat. The run without the switch passes (942,822 states). The RTL keeps both protections.
+- ``FENCE_WAITS_MISSES`` of the message model (a fence waits for the MSHRs and queued misses
+  present at its start). It failed with trace C until stale MSHRs were added. Now a refill that
+  the fence does not wait for turns stale at the invalidation and installs nothing, so the run
+  without the switch passes (1,545,188 states).
 
 Rules settled
 -------------
@@ -260,12 +286,22 @@ of other warps holds as written.
 
 - Loads after a FENCE see every value that was in the L2 when the FENCE was issued, which
   includes every write that the L2 performed before answering an earlier access of the warp.
-  A write performed while the FENCE waits may or may not be seen. The L1D RTL gives more: it
+  A write performed while the FENCE waits may or may not be seen. The L1D gives more: it
   marks the MSHRs still open at the invalidation stale, so they install nothing, and loads see
-  the L2 as it was when the FENCE completed. The models do not check that stronger rule; the
-  L1D unit testbench does.
+  the L2 as it was when the FENCE completed. The interface specification (Memory ordering)
+  now states this stronger rule, and the models check it.
 - After an LR or AMO with aq, the warp's later loads see the L2 as it was when the response
   of the instruction's last lane arrived.
+- An invalidation marks stale every MSHR open at the start of its cycle and still open at its
+  end. An MSHR allocated in that cycle, by a new miss or by the miss-queue head, stays fresh,
+  because its AR leaves in a later cycle. A stale MSHR sends its AR if it has not, answers the
+  requests merged into it before the invalidation, counts for the AR holds, frees and wakes
+  waiters as any other. It installs nothing and takes no merges, so a load miss to its line
+  allocates a second MSHR or joins the miss queue, and the ownership rule holds over fresh
+  MSHRs only. A store or atomic to its line is refused for order, and a fence that starts
+  while it is open waits for it. At two MSHRs or more this rule breaks the order of one
+  thread's loads to one word (trace M), and the L1D needs a further rule, for example that a
+  fresh MSHR of a line holds its AR until every stale MSHR of the line has its data.
 - An aq atomic instruction queues its fence when the response of its last lane arrives, and
   retires only after the invalidation, so the warp's later loads wait for it.
 - An atomic of a warp may issue while the warp has an aq atomic in flight. The fences of both
@@ -316,7 +352,8 @@ fence queue, atomic slots and refusal path of the LSU (``sct_lsu``, ``sct_lsu_re
 ``sct_sched_replay``), and compared each rule of the models with them. The LSU input was
 being changed at the same time, so the LSU rows describe it as it stood before that change.
 Where the two differed, the model was changed to the RTL and run again, and both models pass
-with the RTL's rules. No rule of the RTL made a model fail, so no fault was found.
+with the RTL's rules. No rule of the RTL made a model fail, so no fault was found. The stale
+MSHRs, compared later, make the message model with two MSHRs fail (trace M).
 
 .. list-table::
    :header-rows: 1
@@ -387,15 +424,20 @@ with the RTL's rules. No rule of the RTL made a model fail, so no fault was foun
      - ``sct_sched``: ``mem_ok`` from ``atomics_q``, ``loads_q``, ``stores_q``,
        ``mem_pending_q`` and ``rq_pending``
      - Differed. The models held an atomic behind an aq atomic of its warp. The hold is gone.
+   * - MSHRs open at an invalidation turn stale (``STALE_ON_INVALIDATE``)
+     - ``sct_l1d_miss``: ``stale_q`` is set by ``fence_stale_i`` on every busy MSHR and cleared at
+       ``alloc`` and ``fe_done``, which win in their cycle; ``mshr_merge`` leaves stale MSHRs
+       out, ``line_busy_o`` does not; ``fe_install_q`` is low for a stale MSHR and in the cycle
+       of ``fence_stale_i``; ``fence_wait_q`` is set on every busy MSHR at ``fence_start_i``;
+       ``ans_match`` answers the requests linked to the MSHR whether stale or not
+     - Added. The microarchitecture notes say only that stale MSHRs install nothing and take no
+       merges, so the other rules were read from this RTL. Both models pass with them at the
+       default sizes. The message model with two MSHRs fails (trace M).
 
 The RTL also has stalls that the models leave out, because they only delay a request and free
 themselves: a store waiting for room in the write data buffer (``wt_room``), a hit waiting
 for room in the load output queue (``read_ok``) and the LSU input waiting for its load table,
-line tags, atomic slots, fence queue or shared memory. MSHRs still open at an invalidation
-are marked stale in the RTL (``stale_q``). They install nothing and take no merges, and a
-later miss to the same line takes a second MSHR. The models have no stale MSHRs, so they
-check a weaker cache than the RTL. In the RTL the ownership rule (one MSHR or queued miss per
-line) applies to the MSHRs that are not stale.
+line tags, atomic slots, fence queue or shared memory.
 
 Counterexamples and their tests
 -------------------------------
@@ -436,7 +478,9 @@ B. The FENCE guarantee was stated at the FENCE's completion, which the design do
 
    Top-level test ``fence_race``. The RTL gives the stronger rule (the FENCE also waits for
    the refill), so the model's acceptance of the old value is never exercised, and no test
-   may require the stronger rule because it is not specified.
+   may require the stronger rule because it was not specified when the test was written. With
+   stale MSHRs the refill of step 2 turns stale at step 4 and installs nothing, so the models
+   now require the new value (trace L).
 
 C. DR-09, with the FENCE not waiting for misses.
 
@@ -448,7 +492,8 @@ C. DR-09, with the FENCE not waiting for misses.
    Test: as in the design review, the harness writes L between the AR of a refill of L and
    the FENCE. Read latency 128 cycles.
 
-   Top-level test ``fence_refill``.
+   Top-level test ``fence_refill``. With stale MSHRs the refill of step 1 turns stale at
+   step 3, so the models now pass without the fence's wait for misses (see the removal runs).
 
 D. An atomic issued behind an aq atomic of its warp needs a second fence. The first model
    stopped on this with an assertion, with room for one fence per warp. The RTL queues both
@@ -556,6 +601,61 @@ K. A FENCE that completes in the cycle of its last MSHR's install keeps a stale 
 
    Top-level test ``fence_refill_sweep`` (latency sweep of 17).
 
+L. Without stale MSHRs, a refill allocated while a fence waits keeps data older than the
+   fence's invalidation.
+
+   1. Warp 1's FENCE starts in the L1D and waits.
+   2. Warp 0 loads line L. Its miss takes an MSHR that the fence does not wait for, and the L2
+      reads the old value.
+   3. Another core writes L.
+   4. The fence completes and invalidates while the MSHR of L is open. Left fresh, it would
+      install the old value and take the merge of warp 1's next load of L, which must see the
+      new value.
+
+   The checker stops at step 4, on the fresh MSHR that holds data older than the invalidation.
+   Test: a FENCE held by another warp's store with a long write latency, a refill of L
+   allocated behind it with a longer read latency, and a write to L behind the core after that
+   refill's AR. The fencing warp's next load of L must not merge into the stale MSHR, so the
+   L1D sends a second read of L while the first is still out. Whether the write comes before
+   the FENCE completes depends on the write response, so both warps may return either value,
+   and the word is declared racy.
+
+   Top-level test ``fence_stale`` (read latency 400, write latency 150, four rounds). Its trace
+   shows the second read of L while the first is out in the last three rounds, on both builds.
+   In the first round the warps wait for instruction refills, the FENCE and the refill meet in
+   another order, and one read of L is made. The harness option that fails a second read of a
+   line is left off, because that read is the case under test.
+
+M. With two MSHRs, a stale MSHR answers a load with a newer value than a later load of the same
+   thread to the same word returns.
+
+   1. Warp 1's FENCE starts in the L1D.
+   2. Warp 0 loads line L. Its miss takes MSHR 1, whose AR leaves.
+   3. The FENCE completes before the L2 has read L for MSHR 1, which turns stale.
+   4. Warp 1 loads L. The stale MSHR takes no merge, so the miss takes MSHR 0. The L2 reads the
+      old value, and the fill installs L.
+   5. Warp 0 loads L again and hits the old value.
+   6. Another core writes L.
+   7. The L2 reads L for MSHR 1, and its fill answers warp 0's first load with the new value.
+
+   Warp 0's loads of one word return the new value and then the old one, which breaks the rule
+   that a thread sees its accesses to one address in program order. The default
+   configurations cannot reach this, because at one MSHR the second miss waits in the miss
+   queue until the stale MSHR has freed. The AXI slave may serve reads of different IDs in
+   any order, so the L1D cannot rely on the order of its ARs. Not fixed.
+
+   Test: a FENCE that waits for another warp's store, an atomic to L that holds the ARs of L's
+   refills, a refill of L in the second MSHR that turns stale while held, and a second load of
+   L by the same warp after a third line has freed the first MSHR. When the atomic is answered
+   both ARs leave, the first MSHR first, and the harness changes a word of L one cycle after the
+   first AR. The kernel flags a lane whose first load returns the new word and whose second
+   load returns the old one, and the flag must stay zero. The changed word is declared racy,
+   because each load alone may return either value.
+
+   Top-level test ``stale_reorder`` (read latency 100, write latency 300, atomic latency
+   1200). It fails on both builds: the ARs leave in the order shown, and lane 5's flag is
+   set.
+
 What the models leave out
 -------------------------
 
@@ -570,8 +670,10 @@ What the models leave out
   are not modelled.
 - Deadlock is checked, but starvation is not, so a waiter that could be passed over forever
   by others is not reported.
-- Stale MSHRs are not modelled (see the comparison above), nor are the stalls that only delay
-  a request.
+- The stalls that only delay a request are not modelled (see the comparison above).
+- At one MSHR a load miss beside a stale MSHR of its line joins the miss queue, so two MSHRs of
+  one line, one of them stale, are reached only in the two-MSHR runs, which ``make model``
+  leaves out.
 - At most four fences exist at once at these sizes, so the fence queue never fills, and the
   stall of a FENCE or an aq fence on a full queue is not reached.
 - The default pipeline configuration has two lines, against three in the message model, so

@@ -5,9 +5,9 @@
 // after the FENCE started and has a read latency of 400, so it is still open when the FENCE
 // completes and becomes stale. The harness changes a word of M 30 cycles after that refill's
 // AR. Warp 0's load of M after the FENCE must not merge into the stale MSHR, so it takes a
-// second MSHR for M while the first is still reading. The changed word came after the FENCE was
-// issued, so both warps may see its old or new value, and it is declared racy. Every other
-// word must come back exactly. Four rounds.
+// second MSHR for M while the first is still reading. Whether the change comes before the FENCE
+// completes depends on the write response, so both warps may see the old or the new word, and
+// it is declared racy. Every other word must come back exactly. Four rounds.
   .section .text.kernel
   .globl kernel
 kernel:
