@@ -14,7 +14,8 @@ const
 
   -- RULES
   -- Every switch is true in the design. Turning one off removes that rule, and the checker
-  -- must then fail.
+  -- must then fail. FENCE_WAITS_MISSES no longer fails, because a refill that a fence does not
+  -- wait for turns stale at its invalidation.
   HOLD_AR_FOR_WRITES: true;     -- a refill's AR waits for writes to its line
   HOLD_AR_FOR_ATOMICS: true;    -- and for atomics to its line
   REFUSE_STORE_ON_MISS: true;   -- a store to a line with an MSHR or queued miss is refused
