@@ -39,6 +39,7 @@ struct Options {
   int sched_mode = 0;            // CTRL scheduling mode written before the first launch
   int latency_sweep = 0;         // k-th read, write and atomic wait k mod this many cycles more
   bool one_read_per_line = false;  // fail on a second data-cache read of a line with one outstanding
+  bool ports_only = false;       // no probe events: the model runs alone, checked at the ports
 };
 
 // Failures collected over the run; the first few are printed as they happen.

@@ -108,6 +108,7 @@ class Testbench {
   void perf_alu(const CfgRecord& r, int slot, uint32_t pc);
   void final_checks();
   void dump_state();
+  void run_model_alone();
 
   Options opt_;
   const KernelImage& image_;
@@ -220,7 +221,7 @@ Testbench::Testbench(const Options& options, const KernelImage& image, int argc,
     atom_->clear_reservations(addr, 4);
   };
   atom_->on_atomic = [this](const AtomicEvent& event) {
-    checker_->atomic(cycle_, event);
+    if (!opt_.ports_only) checker_->atomic(cycle_, event);
     axi_->atomic_request(event.addr, cycle_);
   };
 }
@@ -236,7 +237,7 @@ void Testbench::start_run() {
   config.write_errors = image_.write_errors;
   config.atomic_errors = image_.atomic_errors;
   config.racy = image_.racy;
-  config.lockstep = true;
+  config.lockstep = !opt_.ports_only;
   model_ = std::make_unique<Model>(model_memory_, config);
   checker_ = std::make_unique<Checker>(*model_, report_, opt_, history_, kPartitions, kWarpsPerPartition);
   checker_->on_issue = [this](int slot, uint32_t pc) { perf_issue(slot, pc); };
@@ -326,7 +327,7 @@ void Testbench::queue_final_register_checks() {
       if (value != want) report_.fail(cycle_, std::string(name) + " reads " + std::to_string(value) + ", harness counted " + std::to_string(want));
     });
   };
-  for (int p = 0; p < 2; p++) {
+  for (int p = 0; p < 2 && !opt_.ports_only; p++) {
     bool present = p < kPartitions;
     exact(kRegIssued0 + 4u * static_cast<uint32_t>(p), p ? "ISSUED1" : "ISSUED0",
           [this, p, present]() { return present ? checker_->issued[p] : 0; });
@@ -337,7 +338,7 @@ void Testbench::queue_final_register_checks() {
   }
   bool alu_from_model = false;
   for (const CfgRecord& r : image_.perf) alu_from_model = alu_from_model || r.type == CFG_PERF_ALU;
-  for (int p = 0; alu_from_model && p < kPartitions; p++) {
+  for (int p = 0; alu_from_model && !opt_.ports_only && p < kPartitions; p++) {
     apb(false, kRegAluBusy0 + 4u * static_cast<uint32_t>(p), 0, [this, p](uint32_t value, bool) {
       uint64_t want = 2 * checker_->model_alu[p];
       std::printf("ALU_BUSY%d reads %u, model expects %llu\n", p, value, static_cast<unsigned long long>(want));
@@ -481,6 +482,10 @@ void Testbench::step() {
 
 void Testbench::process_events() {
   if (events.empty()) return;
+  if (opt_.ports_only) {
+    events.clear();
+    return;
+  }
   last_activity_ = cycle_;
   if (!rst_n_) {
     events.clear();
@@ -620,12 +625,13 @@ void Testbench::command_processor_sample() {
     if (!launch_taken_) first_launch_taken();
     const Launch& l = image_.phases[phase_].launches[launch_index_];
     bool rejected = Model::launch_check(l, build_config()) != CAUSE_NONE;
-    if (!rejected && !resources_fit(l))
+    if (!rejected && !opt_.ports_only && !resources_fit(l))
       report_.fail(cycle_, "launch of CTA " + std::to_string(l.cta) + " taken while the resources it needs are in use");
     if (!rejected && (ctrl_shadow_ & 1) == 0)
       report_.fail(cycle_, "launch taken while CTRL.enable is clear");
     int index = model_->launch(l);
     ctas_.push_back(CtaTrack{index});
+    if (opt_.ports_only) run_model_alone();
     launches_accepted_++;
     launch_index_++;
     if (launch_index_ == image_.phases[phase_].launches.size()) {
@@ -655,7 +661,7 @@ void Testbench::on_done(uint32_t cta_value, uint32_t status, uint32_t warp, uint
                      std::to_string(warp) + " mask " + hex(mask) + " pc " + hex(pc) + " cause " + std::to_string(cause);
   std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
   CtaTrack* track = nullptr;
-  if (status == DONE_TRAP) {
+  if (status == DONE_TRAP && !opt_.ports_only) {
     for (CtaTrack& t : ctas_)
       if (!t.reported && model_->ctas[static_cast<size_t>(t.model_cta)].launch.cta == cta_value)
         checker_->raise_pending_issue_traps(t.model_cta);
@@ -700,7 +706,7 @@ void Testbench::on_done(uint32_t cta_value, uint32_t status, uint32_t warp, uint
       report_.fail(cycle_, text + ": the kernel expects status " + std::to_string(r.arg[1]) + " cause " +
                                std::to_string(r.arg[2]));
   }
-  if (!cta.rejected) checker_->cta_reported(cycle_, track->model_cta, status == DONE_TRAP);
+  if (!cta.rejected && !opt_.ports_only) checker_->cta_reported(cycle_, track->model_cta, status == DONE_TRAP);
   if (status == DONE_TRAP) model_->abort_cta(track->model_cta);
 }
 
@@ -825,7 +831,7 @@ void Testbench::perf_alu(const CfgRecord& r, int slot, uint32_t pc) {
 
 // END OF TEST
 void Testbench::final_checks() {
-  checker_->finish(cycle_);
+  if (!opt_.ports_only) checker_->finish(cycle_);
 
   // final memory
   uint64_t words = 0;
@@ -843,7 +849,8 @@ void Testbench::final_checks() {
       uint32_t want = model_memory_.read32(addr);
       words++;
       if (got == want) continue;
-      if ((history_.watched(addr) && history_.held(addr, got)) || checker_->stored_by_trapped_cta(addr)) {
+      bool trapped_store = !opt_.ports_only && checker_->stored_by_trapped_cta(addr);
+      if ((history_.watched(addr) && history_.held(addr, got)) || trapped_store) {
         relaxed++;
         continue;
       }
@@ -866,12 +873,29 @@ void Testbench::final_checks() {
       report_.fail(cycle_, "the measurement window never opened and closed");
     }
   }
+  if (opt_.ports_only) {
+    uint64_t retired = 0;
+    for (const Warp& w : model_->warps) retired += w.retired;
+    std::printf("ports only: the model ran %llu warp instructions alone, none compared at retirement\n",
+                static_cast<unsigned long long>(retired));
+  }
   std::printf("summary: %llu cycles, %llu launches, %llu reports, %llu warp instructions checked, %llu racy loads, "
               "%llu memory words compared (%llu relaxed)\n",
               static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(launches_accepted_),
               static_cast<unsigned long long>(reports_), static_cast<unsigned long long>(checker_->instructions),
               static_cast<unsigned long long>(checker_->settled_racy), static_cast<unsigned long long>(words),
               static_cast<unsigned long long>(relaxed));
+}
+
+// PORTS-ONLY MODEL
+// Without probe events the model cannot follow the core's issue order, so each accepted launch
+// runs to its end in the model at once. Atomics, racy loads and SFU approximations then take the
+// model's own values, so only kernels whose results do not depend on timing can pass.
+void Testbench::run_model_alone() {
+  size_t warnings_before = model_->warnings.size();
+  std::string error;
+  if (!model_->run_standalone(100000000ull, error)) report_.fail(cycle_, "model: " + error);
+  for (size_t i = warnings_before; i < model_->warnings.size(); i++) report_.fail(cycle_, "model: " + model_->warnings[i]);
 }
 
 void Testbench::dump_state() {
@@ -961,6 +985,7 @@ bool parse(int argc, char** argv, Options& opt) {
     else if (arg == "--sched-mode") opt.sched_mode = std::stoi(value());
     else if (arg == "--lat-sweep") opt.latency_sweep = std::stoi(value());
     else if (arg == "--one-read-per-line") opt.one_read_per_line = true;
+    else if (arg == "--ports-only") opt.ports_only = true;
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {
       std::printf("unknown option %s\n", arg.c_str());
