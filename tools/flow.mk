@@ -111,7 +111,9 @@ pnr-%:
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: gate-reset
+GATE_JOBS ?= 2
+
+.PHONY: gate-reset gate-test
 
 gate-reset:
 	@test -f $(BUILD)/synth/small/sct_core.v || { echo "gate-reset: run make synth-small first"; exit 1; }
@@ -119,3 +121,10 @@ gate-reset:
 	  syn/gate/sct_core_reset_tb.sv $(BUILD)/synth/small/sct_core.v $(ASAP7_CELL_MODELS) \
 	  rtl/common/macros/fakeram7_64x256.sv rtl/common/macros/fakeram7_256x256.sv \
 	  rtl/common/macros/fakeram7_256x32.sv
+
+# The C++ harness through the top-level ports only (poppy verilate), one kernel, checked against
+# the reference model. The build takes about 10 GB.
+gate-test:
+	@test -f $(BUILD)/synth/small/sct_core.v || { echo "gate-test: run make synth-small first"; exit 1; }
+	@$(PYTHON) syn/gate/run_gate_test.py --netlist $(BUILD)/synth/small/sct_core.v --build $(BUILD)/gate \
+	  --verilator "$(POPPY) verilate" --jobs $(GATE_JOBS) $(ASAP7_CELL_MODELS)
