@@ -7,6 +7,13 @@ import subprocess
 import sys
 import time
 
+# Runs of the one build: name, seed and harness options.
+RUNS = [
+    ("plain", "1", []),
+    ("backpressure", "2", ["--backpressure", "0.6", "--jitter", "10"]),
+    ("reset", "4", ["--reset-at", "500", "--backpressure", "0.7"]),
+]
+
 GATE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(GATE))
 DV = os.path.join(ROOT, "dv")
@@ -30,7 +37,6 @@ def main():
     parser.add_argument("--netlist", required=True, help="synthesized netlist of the Small build")
     parser.add_argument("--build", required=True, help="build folder, outside the repository")
     parser.add_argument("--kernel", default="gate_mix.S")
-    parser.add_argument("--seed", default="1")
     parser.add_argument("--verilator", default="verilator", help="command that takes Verilator's options")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("cells", nargs="+", help="simulation models of the standard cells")
@@ -64,20 +70,23 @@ def main():
         print(f"gate-test: the build failed, see {log}")
         return 1
 
-    # RUN
-    log = os.path.join(out, name, "run.log")
-    cmd = [os.path.join(obj, "Vsct_tb"), "--elf", elf, "--name", name, "--seed", args.seed, "--ports-only",
-           "+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) % 1000000 + 1}"]
-    code, seconds, memory = run(cmd, log)
-    with open(log) as handle:
-        lines = handle.read().splitlines()
-    for line in lines:
-        if line.startswith(("summary:", "ports only:", "first failure:")):
-            print(line)
-    passed = code == 0 and "TEST PASSED" in lines
-    print(f"run: {seconds:.0f} s, peak memory {memory:.1f} GB", flush=True)
-    print(f"gate-test {name}: {'PASS' if passed else 'FAIL, see ' + log}")
-    return 0 if passed else 1
+    # RUNS
+    failed = 0
+    for label, seed, options in RUNS:
+        log = os.path.join(out, name, f"{label}.log")
+        cmd = [os.path.join(obj, "Vsct_tb"), "--elf", elf, "--name", f"{name}_{label}", "--seed", seed,
+               "--ports-only", *options, "+verilator+rand+reset+2", f"+verilator+seed+{int(seed) % 1000000 + 1}"]
+        code, seconds, memory = run(cmd, log)
+        with open(log) as handle:
+            lines = handle.read().splitlines()
+        for line in lines:
+            if line.startswith(("summary:", "first failure:")):
+                print(f"  {line}")
+        passed = code == 0 and "TEST PASSED" in lines
+        failed += 0 if passed else 1
+        print(f"gate-test {name} {label} ({seconds:.0f} s, {memory:.1f} GB): {'PASS' if passed else 'FAIL, see ' + log}",
+              flush=True)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
