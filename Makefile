@@ -25,7 +25,7 @@ endif
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Tool-specific targets: elab, synthesis (synth), layout (pnr), the gate-level reset check
-# (gate-reset) and the second simulator (second-sim).
+# (gate-reset), the top-level test on the netlist (gate-test) and the second simulator (second-sim).
 include tools/flow.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test unit top second-sim elab mutants coverage formal formal-long equiv model clean
