@@ -1,4 +1,5 @@
 alu/sct_alu_chk.sv
+common/sct_fp_result_chk.sv
 common/sct_pipe_chk.sv
 converge/sct_converge_chk.sv
 dispatch/sct_dispatch_chk.sv

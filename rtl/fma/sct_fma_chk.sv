@@ -105,37 +105,28 @@ module sct_fma_chk
   end
 
   // RESULT CLASSES
-  // The pipe keeps order, so the function of each writeback is the oldest one queued here.
-  fma_func_e  [FUNC_SLOTS-1:0] func_q;
-  logic       [           1:0] func_head_q;
-  logic       [           1:0] func_tail_q;
-  fma_func_e                   wb_func;
-  lane_mask_t                  sub_out;
-  lane_mask_t                  zero_out;
+  logic       [$bits(fma_func_e)-1:0] wb_func_bits;
+  fma_func_e                          wb_func;
+  lane_mask_t                         sub_out;
+  lane_mask_t                         zero_out;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      func_head_q <= '0;
-      func_tail_q <= '0;
-    end else begin
-      if (fire && pipe_beat) func_tail_q <= func_tail_q + 1'b1;
-      if (wb_valid && wb_ready) func_head_q <= func_head_q + 1'b1;
-    end
-  end
+  sct_fp_result_chk #(
+      .FUNC_W    ($bits(fma_func_e)),
+      .FUNC_SLOTS(FUNC_SLOTS)
+  ) u_result_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fire && pipe_beat),
+      .func_i     (func),
+      .pop_i      (wb_valid && wb_ready),
+      .wb_mask    (wb_mask),
+      .wb_data    (wb_data),
+      .wb_func_o  (wb_func_bits),
+      .subnormal_o(sub_out),
+      .zero_o     (zero_out)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (fire && pipe_beat) func_q[func_tail_q] <= func;
-  end
-
-  assign wb_func = func_q[func_head_q];
-
-  for (genvar l = 0; l < WARP_SIZE; l++) begin : g_out
-    fp_class_t result;
-
-    assign result = classify(wb_data[l]);
-    assign sub_out[l] = wb_mask[l] && result.subnormal;
-    assign zero_out[l] = wb_mask[l] && result.zero;
-  end
+  assign wb_func = fma_func_e'(wb_func_bits);
 
   // COVER POINTS
   c_rm_rne :

@@ -30,7 +30,6 @@ module sct_sfu_chk
 );
 
   localparam int unsigned FUNC_SLOTS = 8;
-  localparam int unsigned SLOT_W = $clog2(FUNC_SLOTS);
 
   // HANDSHAKES
   logic        open;
@@ -111,35 +110,27 @@ module sct_sfu_chk
   end
 
   // RESULT CLASSES
-  // Results leave in order, so the function of each writeback is the oldest one queued here.
-  sfu_func_e  [FUNC_SLOTS-1:0] func_q;
-  logic       [    SLOT_W-1:0] func_head_q;
-  logic       [    SLOT_W-1:0] func_tail_q;
-  sfu_func_e                   wb_func;
-  lane_mask_t                  sub_out;
+  logic       [$bits(sfu_func_e)-1:0] wb_func_bits;
+  sfu_func_e                          wb_func;
+  lane_mask_t                         sub_out;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      func_head_q <= '0;
-      func_tail_q <= '0;
-    end else begin
-      if (fire && pipe_beat) func_tail_q <= func_tail_q + 1'b1;
-      if (wb_valid && wb_ready) func_head_q <= func_head_q + 1'b1;
-    end
-  end
+  sct_fp_result_chk #(
+      .FUNC_W    ($bits(sfu_func_e)),
+      .FUNC_SLOTS(FUNC_SLOTS)
+  ) u_result_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fire && pipe_beat),
+      .func_i     (func),
+      .pop_i      (wb_valid && wb_ready),
+      .wb_mask    (wb_mask),
+      .wb_data    (wb_data),
+      .wb_func_o  (wb_func_bits),
+      .subnormal_o(sub_out),
+      .zero_o     ()
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (fire && pipe_beat) func_q[func_tail_q] <= func;
-  end
-
-  assign wb_func = func_q[func_head_q];
-
-  for (genvar l = 0; l < WARP_SIZE; l++) begin : g_out
-    fp_class_t result;
-
-    assign result = classify(wb_data[l]);
-    assign sub_out[l] = wb_mask[l] && result.subnormal;
-  end
+  assign wb_func = sfu_func_e'(wb_func_bits);
 
   // COVER POINTS
   c_rm_rne :

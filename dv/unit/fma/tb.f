@@ -7,5 +7,6 @@ rtl/fma/sct_fp_pkg.sv
 rtl/fma/sct_fma_lane.sv
 rtl/fma/sct_fma.sv
 rtl/common/sct_pipe_chk.sv
+rtl/common/sct_fp_result_chk.sv
 rtl/fma/sct_fma_chk.sv
 dv/unit/fma/tb_fma.sv

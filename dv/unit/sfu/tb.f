@@ -9,5 +9,6 @@ rtl/sfu/sct_sfu_approx.sv
 rtl/sfu/sct_sfu_divsqrt.sv
 rtl/sfu/sct_sfu.sv
 rtl/common/sct_pipe_chk.sv
+rtl/common/sct_fp_result_chk.sv
 rtl/sfu/sct_sfu_chk.sv
 dv/unit/sfu/tb_sfu.sv
