@@ -327,68 +327,34 @@ module sct_fma_lane
         (s1_lost_q && (s1_mant_c_q != '0));
   end
 
-  // Product below addend, from the partial products in carry-save form. The sign of the
-  // difference is settled here so that stage 3 is a single add.
-  localparam int unsigned CMP_W = FIELD_W + 1;
-
-  logic [CMP_W-1:0] low_term;
-  logic [CMP_W-1:0] high_term;
-  logic [CMP_W-1:0] add_term;
-  logic [CMP_W-1:0] save_sum;
-  logic [CMP_W-1:0] save_majority;
-  logic [CMP_W-1:0] save_carry;
-  logic prod_below;
-  logic subtract;
-
-  always_comb begin
-    low_term = CMP_W'(s1_part_low_q) << PROD_LSB;
-    high_term = CMP_W'(s1_part_high_q) << (PROD_LSB + HALF_MANT_W);
-    add_term = ~CMP_W'(addend_field);
-    save_sum = low_term ^ high_term ^ add_term;
-    save_majority = (low_term & high_term) | (low_term & add_term) | (high_term & add_term);
-    save_carry = save_majority << 1;
-
-    // The product reaches the addend exactly when sum plus carry plus one carries out.
-    prod_below = save_sum < ~save_carry;
-    subtract = s1_sign_prod_q != s1_sign_add_q;
-  end
-
   logic [FIELD_W-1:0] s2_prod_field_q;
   logic [FIELD_W-1:0] s2_add_field_q;
-  logic s2_invert_prod_q;
-  logic s2_invert_add_q;
   sexp_t s2_field_exp_q;
-  logic s2_sign_q;
-  logic s2_zero_sign_q;
+  logic s2_sign_prod_q;
+  logic s2_sign_add_q;
   kind_e s2_kind_q;
   logic [2:0] s2_rm_q;
   word_t s2_fixed_q;
   logic [4:0] s2_fixed_flags_q;
   logic s2_int_negative_q;
+  word_t s2_int_q;
   logic s2_unsigned_q;
   logic s2_nan_q;
   logic s2_int_overflow_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      if (s1_kind_q == KIND_ITOF) begin
-        s2_prod_field_q <= FIELD_W'(s1_int_q) << PROD_LSB;
-        s2_add_field_q  <= '0;
-        s2_sign_q       <= s1_int_negative_q;
-      end else begin
-        s2_prod_field_q <= FIELD_W'(product) << PROD_LSB;
-        s2_add_field_q  <= addend_field;
-        s2_sign_q       <= (subtract && prod_below) ? s1_sign_add_q : s1_sign_prod_q;
-      end
-      s2_invert_prod_q <= subtract && prod_below;
-      s2_invert_add_q <= subtract && !prod_below;
-      s2_zero_sign_q <= subtract ? (s1_rm_q == RM_RDN) : s1_sign_prod_q;
+      s2_prod_field_q <= FIELD_W'(product) << PROD_LSB;
+      s2_add_field_q <= addend_field;
       s2_field_exp_q <= s1_field_exp_q;
+      s2_sign_prod_q <= s1_sign_prod_q;
+      s2_sign_add_q <= s1_sign_add_q;
       s2_kind_q <= s1_kind_q;
       s2_rm_q <= s1_rm_q;
       s2_fixed_q <= s1_fixed_q;
       s2_fixed_flags_q <= s1_fixed_flags_q;
       s2_int_negative_q <= s1_int_negative_q;
+      s2_int_q <= s1_int_q;
       s2_unsigned_q <= s1_unsigned_q;
       s2_nan_q <= s1_nan_q;
       s2_int_overflow_q <= s1_int_overflow_q;
@@ -396,17 +362,31 @@ module sct_fma_lane
   end
 
   // STAGE 3: ADD OR SUBTRACT, ROUND THE INTEGER CONVERSION
-  logic [FIELD_W-1:0] prod_operand;
-  logic [FIELD_W-1:0] add_operand;
+  logic [FIELD_W-1:0] field_sum;
+  logic [FIELD_W:0] diff_prod;
+  logic [FIELD_W-1:0] diff_add;
   logic [FIELD_W-1:0] magnitude;
+  logic sign_result;
   logic int_up;
   logic [INT_W:0] int_rounded;
 
   always_comb begin
-    // The smaller operand is complemented, so the magnitude needs no select after the add.
-    prod_operand = s2_prod_field_q ^ {FIELD_W{s2_invert_prod_q}};
-    add_operand = s2_add_field_q ^ {FIELD_W{s2_invert_add_q}};
-    magnitude = prod_operand + add_operand + FIELD_W'(s2_invert_prod_q || s2_invert_add_q);
+    field_sum = s2_prod_field_q + s2_add_field_q;
+    diff_prod = {1'b0, s2_prod_field_q} - {1'b0, s2_add_field_q};
+    diff_add  = s2_add_field_q - s2_prod_field_q;
+    if (s2_kind_q == KIND_ITOF) begin
+      magnitude   = FIELD_W'(s2_int_q) << PROD_LSB;
+      sign_result = s2_int_negative_q;
+    end else if (s2_sign_prod_q == s2_sign_add_q) begin
+      magnitude   = field_sum;
+      sign_result = s2_sign_prod_q;
+    end else if (!diff_prod[FIELD_W]) begin
+      magnitude   = diff_prod[FIELD_W-1:0];
+      sign_result = s2_sign_prod_q;
+    end else begin
+      magnitude   = diff_add;
+      sign_result = s2_sign_add_q;
+    end
 
     int_up = round_up(
       s2_rm_q,
@@ -437,8 +417,8 @@ module sct_fma_lane
     if (advance_i) begin
       s3_magnitude_q <= magnitude;
       s3_field_exp_q <= s2_field_exp_q;
-      s3_sign_q <= s2_sign_q;
-      s3_zero_sign_q <= s2_zero_sign_q;
+      s3_sign_q <= sign_result;
+      s3_zero_sign_q <= (s2_sign_prod_q == s2_sign_add_q) ? s2_sign_prod_q : (s2_rm_q == RM_RDN);
       s3_kind_q <= s2_kind_q;
       s3_rm_q <= s2_rm_q;
       s3_fixed_q <= s2_fixed_q;
