@@ -147,41 +147,6 @@ about 36 cycles in the divider.
   the divide queue. The cycles in which the divider iterates are not counted, so a cycle in
   which a divide runs and a main-pipe beat is accepted counts once.
 
-FMA pipe (``sct_fma``)
-----------------------
-
-Each partition has one FMA pipe of 16 lanes. It accepts one beat a cycle, so a warp takes two
-cycles, and a beat leaves five cycles after it enters. The whole pipe holds while a joined
-result waits for its writeback. A lane adds in a 78-bit field that holds the 48-bit product
-below the unshifted addend, with two guard bits and a sticky bit at the bottom.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - 1
-     - Operand classes and special results, the two 24 by 12 partial products, the alignment
-       amount, and the functions that need no add (sign injection, min, max, compares, classify)
-   * - 2
-     - Sum of the partial products, addend alignment with its sticky bit, and the compare of
-       product and addend
-   * - 3
-     - One add of the two fields, and the rounding of a conversion to integer
-   * - 4
-     - Leading-zero count and normalizing shift, and the saturation of a conversion to integer
-   * - 5
-     - Rounding, the overflow, underflow and inexact flags, and the result select
-
-- For an effective subtraction, stage 2 finds which of product and addend is smaller and
-  registers it, together with the sign of the result. Stage 3 complements that field and adds
-  with a carry in, so no select waits for the carry out of the add. A select behind a 78-bit
-  compare in stage 3 missed the clock in synthesis at the slow corner.
-- The compare takes the two partial products and the complemented addend in carry-save form,
-  so it does not wait for the product sum. It runs beside that sum, after the alignment
-  shifter.
-- A conversion from integer enters stage 3 as the product field, with an empty addend.
-
 LSU input (``sct_lsu_in_if``)
 -----------------------------
 
