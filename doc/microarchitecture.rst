@@ -90,6 +90,11 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
   the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
   issue.
+- A divide (DIV, DIVU, REM, REMU) also needs a divide credit. The scheduler keeps one count per
+  partition of the divides it has issued that the divider has not yet started, and issues a
+  divide only while the count is below two, the depth of the divide queue. A divide without a
+  credit waits at issue like an instruction held by the SFU cap, and the other warps issue past
+  it. The rules of the count are given with the integer pipe.
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
@@ -125,17 +130,26 @@ own, which runs all 32 lanes of one warp at once, one quotient bit a cycle. A di
 about 36 cycles in the divider.
 
 - A divide's two beats are written into a divide queue of two entries. The divider starts the
-  oldest queued divide when it is free, so divides finish in the order they were accepted.
-- Up to three divides can be outstanding in a partition: one in the divider and two queued.
-  While the queue has a free entry, a divide beat is accepted at once and the ALU work behind
-  it keeps flowing through the main pipe.
-- A further divide, with both entries taken, waits at the ALU input until the divider starts
-  the oldest queued divide. The instructions behind it wait as well, because the pipe input
-  holds one instruction at a time. Collector units that finish an ALU instruction meanwhile keep
-  it, so after a few issues every unit is busy and the partition issues nothing until the divide
-  enters the queue. One warp can cause this alone, because its scoreboard allows six independent
-  divides in flight. Holding divides at issue while the queue is full would remove the stall,
-  but the ALU gives the scheduler no signal for it today.
+  oldest queued divide when it is free, so divides finish in the order they were accepted. In
+  the cycle it starts one, which is the cycle that frees the divide's queue entry, the ALU
+  strobes ``div_start`` on ``sct_issue_if``.
+- Up to three divides can be outstanding in a partition: one in the divider and two queued. The
+  divide credit at issue keeps at most two divides between issue and their start, so a divide
+  that reaches the ALU input always finds a queue entry free. Its two beats are accepted in two
+  cycles like any other instruction, and a divide never waits at the ALU input.
+- The divides that are counted are those in the issue register, a collector unit, the ALU
+  staging register, the ALU input and the queue. The count rises in the decision cycle of a
+  divide and falls by one on each ``div_start``. Both can happen in one cycle. The decision reads
+  the registered count, so a credit returned in the decision cycle is used from the next cycle.
+- Nothing drops an instruction after issue, so every counted divide reaches the divider and
+  returns its credit. A divide that traps before issue (a register outside R) is reported at
+  issue and takes no credit. An abort stops issue for the warp but lets its issued divides
+  finish, and these return their credits. A launch leaves the count alone, because a slot is
+  launched again only when its warp is idle. Reset clears the count, the queue and the divider
+  together, since the scheduler and the ALU share the core's reset.
+- One warp alone can keep three divides outstanding, because its scoreboard allows six
+  independent divides. Its fourth divide waits at issue until the divider starts the oldest
+  queued one, about 36 cycles, while the other warps keep the ALU, the FMA pipe and memory busy.
 - The divider and the main pipe share the output register. A finished divide takes it ahead of
   the main pipe, which holds in its join register for that cycle. The main pipe therefore
   loses at most one writeback slot per divide.
