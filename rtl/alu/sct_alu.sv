@@ -14,7 +14,8 @@ module sct_alu
     sct_branch_if.alu    branch,
     sct_ctx_if.reader    ctx,
     sct_trap_if.source   trap,
-    sct_perf_part_if.alu perf
+    sct_perf_part_if.alu perf,
+    sct_issue_if.alu     credit
 );
 
   // Partial products of one lane, with the 33-bit signed operands split at bit 16.
@@ -248,6 +249,7 @@ module sct_alu
       .in_a_i     (pipe.a),
       .in_b_i     (pipe.b),
       .in_ready_o (div_ready),
+      .start_o    (credit.div_start),
       .out_valid_o(div_valid),
       .out_warp_o (div_warp),
       .out_mask_o (div_mask),

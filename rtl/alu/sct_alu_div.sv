@@ -18,6 +18,7 @@ module sct_alu_div
     input  half_data_t in_a_i,
     input  half_data_t in_b_i,
     output logic       in_ready_o,
+    output logic       start_o,
 
     // RESULT OUT
     output logic       out_valid_o,
@@ -66,6 +67,7 @@ module sct_alu_div
   // The next queued divide starts in the cycle the finished one leaves, so a full queue
   // never refuses a divide while the divider is free.
   assign start = (state_q == DIV_IDLE || (state_q == DIV_DONE && out_take_i)) && full_q[read_q];
+  assign start_o = start;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -231,7 +231,8 @@ module sct_core
         .branch(branch),
         .ctx   (ctx),
         .trap  (trap_alu[p]),
-        .perf  (perf_part[p])
+        .perf  (perf_part[p]),
+        .credit(issue)
     );
 
     sct_fma u_fma (

@@ -1,4 +1,4 @@
-// Issue from a scheduler into a collector unit it has chosen, and the collector events back.
+// Issue from a scheduler into a collector unit it has chosen, and the unit and divide credits back.
 interface sct_issue_if;
 
   import sct_cfg_pkg::*;
@@ -13,8 +13,10 @@ interface sct_issue_if;
   logic                    replay;
   logic       [       7:0] fcsr;
   logic       [NUM_CU-1:0] collected;  // unit moved its operands to a staging register and is free
+  logic                    div_start;  // divider took a queued divide, one credit back
 
-  modport sched(output valid, cu, warp, uop, pc, mask, replay, fcsr, input collected);
+  modport sched(output valid, cu, warp, uop, pc, mask, replay, fcsr, input collected, div_start);
   modport opc(input valid, cu, warp, uop, pc, mask, replay, fcsr, output collected);
+  modport alu(output div_start);
 
 endinterface

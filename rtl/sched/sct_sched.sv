@@ -29,6 +29,8 @@ module sct_sched
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
   localparam int unsigned CU_COUNT_W = $clog2(NUM_CU + 1);
+  localparam int unsigned DIV_CREDITS = 2;  // entries of the ALU's divide queue
+  localparam int unsigned DIV_COUNT_W = $clog2(DIV_CREDITS + 1);
   localparam logic [2:0] FRM_MAX = 3'd4;
   localparam logic [2:0] RM_DYNAMIC = 3'b111;
 
@@ -52,6 +54,10 @@ module sct_sched
       MEM_AMO, MEM_LR, MEM_SC: return RETIRE_ATOMIC;
       default: return RETIRE_OTHER;
     endcase
+  endfunction
+
+  function automatic logic is_divide(input pipe_e pipe, input logic [5:0] func);
+    return (pipe == PIPE_ALU) && (func inside {6'(ALU_DIV), 6'(ALU_DIVU), 6'(ALU_REM), 6'(ALU_REMU)});
   endfunction
 
   function automatic logic [SOURCES-1:0] reads_of(input reg_t rs1, input logic rs1_re,
@@ -84,6 +90,7 @@ module sct_sched
   logic [SOURCES-1:0] cu_read_q[NUM_CU];
 
   lwarp_id_t last_warp_q;
+  logic [DIV_COUNT_W-1:0] div_count_q;  // divides issued and not yet started by the divider
 
   // PER-WARP DECISION
   logic [WARPS-1:0] abort_local;
@@ -104,6 +111,7 @@ module sct_sched
   logic cu_ok_any;
   logic cu_ok_sfu;
   logic cu_ok_lsu;
+  logic cu_ok_div;
   logic [WARPS-1:0] age_request;
   logic [WARPS-1:0] age_grant;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,6 +178,7 @@ module sct_sched
   assign cu_ok_any = |cu_free;
   assign cu_ok_sfu = cu_ok_any && (sfu_count < CU_COUNT_W'(SFU_CU_CAP));
   assign cu_ok_lsu = cu_ok_any && (lsu_count < CU_COUNT_W'(LSU_CU_CAP));
+  assign cu_ok_div = cu_ok_any && (div_count_q < DIV_COUNT_W'(DIV_CREDITS));
 
   // HAZARD CHECKS
   for (genvar l = 0; l < WARPS; l++) begin : g_check
@@ -269,6 +278,7 @@ module sct_sched
 
     always_comb begin
       case (uop.pipe)
+        PIPE_ALU: cu_ok = is_divide(uop.pipe, uop.func) ? cu_ok_div : cu_ok_any;
         PIPE_SFU: cu_ok = cu_ok_sfu;
         PIPE_LSU: cu_ok = cu_ok_lsu;
         default:  cu_ok = cu_ok_any;
@@ -528,6 +538,18 @@ module sct_sched
   always_ff @(posedge clk_i) begin
     if (!rst_ni) last_warp_q <= '0;
     else if (take_new && !trap_now) last_warp_q <= new_warp;
+  end
+
+  // DIVIDE CREDITS
+  // Every issued divide reaches the divider, because nothing after issue drops an
+  // instruction. The count is per partition, so neither a launch nor an abort touches it.
+  logic issue_div;
+
+  assign issue_div = issue_now && is_divide(pick_uop.pipe, pick_uop.func);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) div_count_q <= '0;
+    else div_count_q <= div_count_q + DIV_COUNT_W'(issue_div) - DIV_COUNT_W'(issue.div_start);
   end
 
   // ISSUE REGISTER
