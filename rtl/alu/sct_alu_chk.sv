@@ -135,10 +135,10 @@ warp_data_t
   assert property (divides_q <= MAX_DIVIDES)
   else $error("more divides outstanding than the divider and its queue hold");
 
-  // A divide is refused only while the divider and both queue entries are taken.
-  a_divide_refused_full :
-  assert property (pipe_valid && !pipe_ready && divide && !pipe_beat |-> divides_q == MAX_DIVIDES)
-  else $error("divide refused with room in the divide queue");
+  // The divide credit at issue leaves a queue entry for every divide that arrives.
+  a_divide_never_waits :
+  assert property (pipe_valid && divide |-> pipe_ready)
+  else $error("divide waits at the ALU input");
 
   // COVER POINTS
   c_vote_all :
@@ -164,6 +164,9 @@ warp_data_t
 
   c_shuffle_xor :
   cover property (fire && func == ALU_SHFL_XOR);
+
+  c_divides_full :
+  cover property (divides_q == MAX_DIVIDES);
 
   c_divide_by_zero :
   cover property (fire && divide && |(active & by_zero));

@@ -3,7 +3,8 @@ module sct_sched_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
 #(
-    parameter int unsigned PARTITION = 0
+    parameter int unsigned PARTITION   = 0,
+    parameter int unsigned DIV_COUNT_W = 2
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -17,6 +18,8 @@ module sct_sched_chk
     input lane_mask_t                              issue_mask_i,
     input logic                                    issue_replay_i,
     input logic          [             NUM_CU-1:0] collected_i,
+    input logic                                    div_start_i,
+    input logic          [        DIV_COUNT_W-1:0] div_count_i,
     input logic                                    retire_valid_i [4],
     input lwarp_id_t                               retire_warp_i  [4],
     input reg_t                                    retire_rd_i    [4],
@@ -42,6 +45,7 @@ module sct_sched_chk
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
+  localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
   localparam int unsigned REPLAY_WAIT_BOUND = 4096;  // cycles from a refusal to its replay
   localparam int unsigned WAIT_W = $clog2(REPLAY_WAIT_BOUND + 1);
 
@@ -325,6 +329,40 @@ module sct_sched_chk
     end
   end
 
+  // DIVIDE CREDITS
+  // The model counts divides from the issue register on, one cycle after the decision that
+  // the scheduler's own count follows.
+  count_t divides_q;
+  logic   issue_div;
+
+  assign issue_div = issue_valid_i && (issue_uop_i.pipe == PIPE_ALU) &&
+      (issue_uop_i.func inside {6'(ALU_DIV), 6'(ALU_DIVU), 6'(ALU_REM), 6'(ALU_REMU)});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) divides_q <= '0;
+    else divides_q <= divides_q + count_t'(issue_div) - count_t'(div_start_i);
+  end
+
+  a_div_start_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start_i |-> divides_q != '0)
+  else $error("divider start without an issued divide");
+
+  a_div_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      divides_q + count_t'(issue_div) <= count_t'(DIV_CREDITS))
+  else $error("more than %0d divides between issue and the divider", DIV_CREDITS);
+
+  a_div_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      div_count_i <= DIV_COUNT_W'(DIV_CREDITS) &&
+      count_t'(div_count_i) == divides_q + count_t'(issue_div))
+  else $error("divide count %0d, issued and not started %0d", div_count_i, divides_q);
+
+  // With every warp idle no divide can be short of its start, so no credit is held back.
+  a_div_credit_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &warp_idle_i |-> divides_q == '0)
+  else $error("divide credits held with every warp idle");
+
   // ASSERTIONS
   a_issue_into_free_cu :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_busy)
@@ -419,6 +457,10 @@ module sct_sched_chk
   c_replay_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |drop_i);
 
+  c_div_credits_used :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      divides_q + count_t'(issue_div) == count_t'(DIV_CREDITS));
+
   c_refusal_with_lanes_left :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refuse_valid_i && ($countones(
       refuse_mask_i
@@ -427,7 +469,8 @@ module sct_sched_chk
 endmodule
 
 bind sct_sched sct_sched_chk #(
-    .PARTITION(PARTITION)
+    .PARTITION  (PARTITION),
+    .DIV_COUNT_W(DIV_COUNT_W)
 ) u_sched_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -441,6 +484,8 @@ bind sct_sched sct_sched_chk #(
     .issue_mask_i   (issue.mask),
     .issue_replay_i (issue.replay),
     .collected_i    (issue.collected),
+    .div_start_i    (issue.div_start),
+    .div_count_i    (div_count_q),
     .retire_valid_i (retire.valid),
     .retire_warp_i  (retire.warp),
     .retire_rd_i    (retire.rd),
