@@ -11,6 +11,7 @@ module tb_sched;
   localparam int unsigned STARVE_LIMIT = 32;
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
+  localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
   localparam int unsigned INFLIGHT_MAX = 127;
   localparam int unsigned PROG_MAX = 512;
   localparam int unsigned RETIRE_SLOTS = 1024;
@@ -77,6 +78,8 @@ module tb_sched;
   int unsigned knob_wake_pct;
   int unsigned knob_bubble_pct;
   int unsigned knob_retire_width;
+  int unsigned knob_div_cycles_min;  // cycles a divide spends in the divider
+  int unsigned knob_div_cycles_max;
   bit knob_auto_wake;
   bit knob_fence_accept;
   int knob_csr_fcsr;  // value a CSR instruction writes, or -1 for random
@@ -124,6 +127,11 @@ module tb_sched;
     if (u.rs2_re && !is_x0(u.rs2)) m[index_of(u.rs2)] = 1'b1;
     if (u.rs3_re && !is_x0(u.rs3)) m[index_of(u.rs3)] = 1'b1;
     return m;
+  endfunction
+
+  function automatic bit is_divide(input uop_t u);
+    return (u.pipe == PIPE_ALU) &&
+        (u.func inside {6'(ALU_DIV), 6'(ALU_DIVU), 6'(ALU_REM), 6'(ALU_REMU)});
   endfunction
 
   function automatic retire_class_e class_of(input uop_t u);
@@ -194,9 +202,13 @@ module tb_sched;
   function automatic uop_t random_uop();
     int unsigned pick = rnd(100);
     uop_t u;
-    if (pick < 30) begin
+    if (pick < 24) begin
       u = with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, rand_reg(),
                     chance(60));
+    end else if (pick < 30) begin
+      logic [5:0] func = 6'(ALU_DIV + rnd(4));
+      u = with_regs(base_uop(PIPE_ALU, func), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, rand_reg(),
+                    1'b1);
     end else if (pick < 50) begin
       u = with_regs(base_uop(PIPE_FMA, FMA_FMADD), r_fp(rnd(4)), 1'b1, rand_reg(), 1'b1, rand_reg(),
                     1'b1);
@@ -278,6 +290,7 @@ module tb_sched;
   int                    m_cu_warp         [      NUM_CU];
   logic       [REGS-1:0] m_cu_reads        [      NUM_CU];
   int                    m_last_warp;
+  int                    m_div_count;
   bit                    m_rq_valid        [       WARPS];
   bit                    m_rq_woken        [       WARPS];
   wait_res_e             m_rq_res          [       WARPS];
@@ -306,6 +319,8 @@ module tb_sched;
   int                    stat_block_cap;
   int                    stat_block_serial;
   int                    stat_block_full;
+  int                    stat_block_div;
+  int                    stat_div_start;
   int                    stat_wake_at_once;
   int                    stat_starve_pick;
   int                    stat_drop;
@@ -335,6 +350,14 @@ module tb_sched;
   logic       [     7:0] e_ret_fcsr        [RETIRE_SLOTS];
   logic       [     4:0] e_ret_flags       [RETIRE_SLOTS];
   logic       [     7:0] e_sum_history     [ SEQ_HISTORY] [NUM_WAIT_RES];
+
+  // Divide queue and divider of the ALU
+  int                    e_div_warp        [           $];
+  uop_t                  e_div_uop         [           $];
+  bit                    e_div_busy;
+  int                    e_div_timer;
+  int                    e_div_run_warp;
+  uop_t                  e_div_run_uop;
 
   // MODEL: DECISION
   function automatic bit head_traps(input int w, input uop_t u);
@@ -426,8 +449,13 @@ module tb_sched;
     for (int w = 0; w < WARPS; w++) begin
       d_eligible[w] = ready_ignoring_cu(w, 1'b1);
       d_candidate[w] = d_eligible[w] &&
-          (head_traps(w, ibuf.head[w].uop) || cu_allows(ibuf.head[w].uop.pipe));
-      if (d_eligible[w] && !d_candidate[w]) stat_block_cap++;
+          (head_traps(w, ibuf.head[w].uop) ||
+           (cu_allows(ibuf.head[w].uop.pipe) &&
+            (!is_divide(ibuf.head[w].uop) || m_div_count < DIV_CREDITS)));
+      if (d_eligible[w] && !d_candidate[w]) begin
+        if (cu_allows(ibuf.head[w].uop.pipe)) stat_block_div++;
+        else stat_block_cap++;
+      end
       starving[w] = d_candidate[w] && (m_starve[w] >= STARVE_LIMIT);
       any_starving |= starving[w];
       any_candidate |= d_candidate[w];
@@ -520,6 +548,7 @@ module tb_sched;
         m_mem_pc[d_warp] = ibuf.head[d_warp].pc;
       end
       if (u.serial) m_serial[d_warp] = 1;
+      if (is_divide(u)) m_div_count++;
       m_last_warp = d_warp;
     end else if (d_kind == KIND_REPLAY) begin
       cu = free_cu();
@@ -554,6 +583,16 @@ module tb_sched;
 
     for (int c = 0; c < NUM_CU; c++) begin
       if (issue.collected[c]) m_cu_busy[c] = 0;
+    end
+
+    // A credit comes back with each divider start and is used from the next decision on.
+    if (issue.div_start) begin
+      if (m_div_count <= 0) begin
+        $error("model: divider start with no divide counted");
+        errors++;
+      end
+      m_div_count--;
+      stat_div_start++;
     end
 
     // Acceptance, refusal, abort drops and wake-up
@@ -694,6 +733,9 @@ module tb_sched;
     for (int i = 0; i < RETIRE_SLOTS; i++) e_ret_valid[i] = 0;
     for (int h = 0; h < SEQ_HISTORY; h++)
       for (int r = 0; r < NUM_WAIT_RES; r++) e_sum_history[h][r] = '0;
+    e_div_warp.delete();
+    e_div_uop.delete();
+    e_div_busy = 0;
   endtask
 
   task automatic env_step();
@@ -726,7 +768,14 @@ module tb_sched;
           int w = e_cu_warp[c];
           collected[c]  = 1'b1;
           e_cu_valid[c] = 0;
-          if (e_cu_uop[c].pipe == PIPE_LSU) begin
+          if (is_divide(e_cu_uop[c])) begin
+            if (e_div_warp.size() >= DIV_CREDITS) begin
+              $error("cycle %0d: divide of warp %0d found the divide queue full", cycle, w);
+              errors++;
+            end
+            e_div_warp.push_back(w);
+            e_div_uop.push_back(e_cu_uop[c]);
+          end else if (e_cu_uop[c].pipe == PIPE_LSU) begin
             e_lsu_valid[w] = 1;
             e_lsu_timer[w] = rnd(knob_lsu_delay_max + 1);
             e_lsu_uop[w]   = e_cu_uop[c];
@@ -746,6 +795,24 @@ module tb_sched;
       e_cu_mask[c]  = issue.mask;
     end
     issue.collected <= collected;
+
+    // Divider: starts the oldest queued divide when free
+    if (e_div_busy) begin
+      if (e_div_timer > 0) e_div_timer--;
+      else begin
+        add_retire(e_div_run_warp, e_div_run_uop, 1 + rnd(3));
+        e_div_busy = 0;
+      end
+    end
+    if (!e_div_busy && e_div_warp.size() > 0) begin
+      e_div_busy = 1;
+      e_div_timer = knob_div_cycles_min + rnd(knob_div_cycles_max - knob_div_cycles_min + 1);
+      e_div_run_warp = e_div_warp.pop_front();
+      e_div_run_uop = e_div_uop.pop_front();
+      issue.div_start <= 1'b1;
+    end else begin
+      issue.div_start <= 1'b0;
+    end
 
     // Resource frees and the LSU's own wake sums
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
@@ -837,6 +904,7 @@ module tb_sched;
   function automatic bit env_empty();
     for (int c = 0; c < NUM_CU; c++) if (e_cu_valid[c]) return 0;
     for (int w = 0; w < WARPS; w++) if (e_lsu_valid[w]) return 0;
+    if (e_div_busy || e_div_warp.size() > 0) return 0;
     for (int i = 0; i < RETIRE_SLOTS; i++) if (e_ret_valid[i]) return 0;
     return 1;
   endfunction
@@ -851,6 +919,7 @@ module tb_sched;
       exp_kind = KIND_NONE;
       env_reset();
       issue.collected <= '0;
+      issue.div_start <= 1'b0;
       lsu_evt.accept_valid <= 1'b0;
       lsu_evt.refuse_valid <= 1'b0;
       for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= '0;
@@ -905,6 +974,7 @@ module tb_sched;
       forced_wake[r] = '0;
     end
     m_last_warp = 0;
+    m_div_count = 0;
     issue_log_warp.delete();
     issue_log_cycle.delete();
     trap_log_warp.delete();
@@ -919,6 +989,8 @@ module tb_sched;
     knob_wake_pct = 15;
     knob_bubble_pct = 10;
     knob_retire_width = 4;
+    knob_div_cycles_min = 0;
+    knob_div_cycles_max = 40;
     knob_auto_wake = 1;
     knob_fence_accept = 1;
     knob_csr_fcsr = -1;
@@ -1264,6 +1336,114 @@ module tb_sched;
     expect_true(stat_block_full > 0, "scoreboard: a seventh write must wait");
   endtask
 
+  function automatic uop_t divide_uop(input int n, input reg_t rd);
+    return with_regs(base_uop(PIPE_ALU, ALU_DIV + n % 4), rd, 1'b1, r_int(8), 1'b1, r_int(9), 1'b1);
+  endfunction
+
+  function automatic uop_t plain_add();
+    return with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(0), 1'b0, r_int(8), 1'b1, r_int(9), 1'b1);
+  endfunction
+
+  // Issue cycles of one warp's instructions in this phase, oldest first
+  function automatic void issues_of(input int w, output int cycles[$]);
+    cycles.delete();
+    foreach (issue_log_warp[i]) if (issue_log_warp[i] == w) cycles.push_back(issue_log_cycle[i]);
+  endfunction
+
+  // Six independent divides in warp 0 beside integer work in warp 1. Two divides take the
+  // credits at once, and the fourth waits at issue until the first has left the divider. Warp 1
+  // issues past the held divides. A divide of warp 2 that traps takes no credit.
+  task automatic phase_divide();
+    uop_t u;
+    int   held_before;
+    int   divides     [$];
+    int   adds        [$];
+    start_phase("divide credits", 32'h5eed_000a, 1'b0);
+    set_knobs_default();
+    knob_bubble_pct = 0;
+    knob_collect_max = 2;
+    knob_div_cycles_min = 34;
+    knob_div_cycles_max = 34;
+    held_before = stat_block_div;
+    for (int i = 0; i < 6; i++) append(0, divide_uop(i, r_int(1 + i)), '1);
+    for (int i = 0; i < 40; i++) append(1, plain_add(), '1);
+    u = divide_uop(0, r_int(1));
+    u.trap = CAUSE_ILLEGAL_REG;
+    append(2, u, '1);
+    launch(0);
+    launch(1);
+    launch(2);
+    run_to_end("divide credits");
+    issues_of(0, divides);
+    issues_of(1, adds);
+    expect_true(divides.size() == 6 && adds.size() == 40, "divide: every instruction must issue");
+    if (divides.size() == 6 && adds.size() == 40) begin
+      expect_true(divides[1] == divides[0] + 1, "divide: two credits must be free at start");
+      expect_true(divides[3] - divides[0] >= 34, "divide: the fourth divide must wait at issue");
+      expect_true(adds[39] < divides[5], "divide: the integer warp must issue past the divides");
+    end
+    expect_true(trap_log_warp.size() == 1, "divide: the trapping divide must be reported");
+    expect_true(stat_block_div > held_before, "divide: no divide waited for a credit");
+  endtask
+
+  // Abort while warp 0 holds both credits and waits with its fourth divide. Its issued divides
+  // return their credits, the held one never issues, and warp 1 then issues two divides at once.
+  task automatic phase_divide_abort();
+    int divides[$];
+    start_phase("divide credits on abort", 32'h5eed_000b, 1'b0);
+    set_knobs_default();
+    knob_bubble_pct = 0;
+    knob_collect_max = 1;
+    knob_div_cycles_min = 30;
+    knob_div_cycles_max = 30;
+    for (int i = 0; i < 6; i++) append(0, divide_uop(i, r_int(1 + i)), '1);
+    for (int i = 0; i < 2; i++) append(1, divide_uop(i, r_int(1 + i)), '1);
+    launch(0);
+    repeat (16) @(posedge clk);
+    issues_of(0, divides);
+    expect_true(divides.size() == 3, "divide abort: the first start must return one credit");
+    warp_ctl.abort[0] <= 1'b1;
+    repeat (100) @(posedge clk);
+    issues_of(0, divides);
+    expect_true(divides.size() == 3, "divide abort: an aborted warp must not issue");
+    expect_true(warp_idle[0], "divide abort: the issued divides must retire");
+    launch(1);
+    run_to_end("divide credits on abort");
+    issues_of(1, divides);
+    expect_true(divides.size() == 2 && divides[1] == divides[0] + 1,
+                "divide abort: the credits of the aborted warp must come back");
+    prog_len[0] = 0;
+    prog_pos[0] = 0;
+    for (int i = 0; i < 2; i++) append(0, divide_uop(i, r_int(1 + i)), '1);
+    warp_ctl.abort[0] <= 1'b0;
+    launch(0);
+    run_to_end("divide credits on abort");
+  endtask
+
+  // Reset with divides in the collector and the divider: the count starts again from zero.
+  task automatic phase_divide_reset();
+    int divides[$];
+    start_phase("divide credits across reset", 32'h5eed_000c, 1'b0);
+    set_knobs_default();
+    knob_bubble_pct = 0;
+    knob_collect_max = 3;
+    knob_div_cycles_min = 30;
+    knob_div_cycles_max = 30;
+    for (int i = 0; i < 6; i++) append(0, divide_uop(i, r_int(1 + i)), '1);
+    launch(0);
+    repeat (6) @(posedge clk);
+    expect_true(!warp_idle[0], "divide reset: divides must be in flight at the reset");
+    start_phase("divide credits after reset", 32'h5eed_000d, 1'b0);
+    set_knobs_default();
+    knob_bubble_pct = 0;
+    for (int i = 0; i < 4; i++) append(1, divide_uop(i, r_int(1 + i)), '1);
+    launch(1);
+    run_to_end("divide credits after reset");
+    issues_of(1, divides);
+    expect_true(divides.size() == 4 && divides[1] == divides[0] + 1,
+                "divide reset: both credits must be free after reset");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1286,11 +1466,15 @@ module tb_sched;
     phase_abort_drop();
     phase_caps();
     phase_scoreboard();
+    phase_divide();
+    phase_divide_abort();
+    phase_divide_reset();
     phase_random("random greedy-then-oldest", 32'h1234_5678, 1'b0, 150);
     phase_random("random round-robin", 32'h9abc_def1, 1'b1, 150);
 
-    $display("blocked: raw %0d war %0d mem %0d cap %0d serial %0d full %0d", stat_block_raw,
-             stat_block_war, stat_block_mem, stat_block_cap, stat_block_serial, stat_block_full);
+    $display("blocked: raw %0d war %0d mem %0d cap %0d serial %0d full %0d divide %0d",
+             stat_block_raw, stat_block_war, stat_block_mem, stat_block_cap, stat_block_serial,
+             stat_block_full, stat_block_div);
     $display("picks: starving %0d traps %0d drops %0d", stat_starve_pick, stat_trap, stat_drop);
     expect_true(
         stat_block_raw > 0 && stat_block_war > 0 && stat_block_mem > 0 &&
@@ -1298,6 +1482,7 @@ module tb_sched;
         "some hazard rule was never exercised");
     expect_true(stat_wake_at_once > 0 && stat_starve_pick > 0 && stat_drop > 0,
                 "a replay or priority case was never exercised");
+    expect_true(stat_block_div > 0 && stat_div_start > 0, "no divide waited for a credit");
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
