@@ -92,9 +92,18 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   issue.
 - A divide (DIV, DIVU, REM, REMU) also needs a divide credit. The scheduler keeps one count per
   partition of the divides it has issued that the divider has not yet started, and issues a
-  divide only while the count is below two, the depth of the divide queue. A divide without a
-  credit waits at issue like an instruction held by the SFU cap, and the other warps issue past
-  it. The rules of the count are given with the integer pipe.
+  divide only while the count is below two, the depth of the divide queue. The rules of the
+  count are given with the integer pipe.
+- A divide without its credit is not a candidate, so the pick goes to the other warps by the
+  usual rules. In greedy-then-oldest mode a greedy warp held on a divide loses its claim to the
+  warp picked instead. The held warp counts as ready and passed over, so it takes part in the
+  starvation priority (a warp passed over by 32 issues goes first once it is a candidate).
+- Credits are granted in turn. A warp whose head is a divide that is ready apart from its credit
+  or its turn is marked as waiting, with one bit per warp (a head that traps is never marked).
+  While any warp is marked, only the first marked warp at or after a rotating pointer can take a
+  credit. Any divide that issues moves the pointer to the next warp after its own and clears its
+  warp's mark. An abort or a launch of the slot also clears the mark. A marked warp therefore
+  waits for at most 15 divides of other warps (7 in the Small build).
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
@@ -129,27 +138,34 @@ Divides (DIV, DIVU, REM, REMU) leave the main pipe at the input and go to a divi
 own, which runs all 32 lanes of one warp at once, one quotient bit a cycle. A divide takes
 about 36 cycles in the divider.
 
-- A divide's two beats are written into a divide queue of two entries. The divider starts the
-  oldest queued divide when it is free, so divides finish in the order they were accepted. In
-  the cycle it starts one, which is the cycle that frees the divide's queue entry, the ALU
-  strobes ``div_start`` on ``sct_issue_if``.
+- Every divide goes through the divide queue and the divider, whatever its rd (x0 included)
+  and divisor. A divide's two beats are written into a queue of two entries. Beat 0 claims an
+  entry, and the divider can start the entry only after beat 1 is written. The divider starts
+  the oldest queued divide when it is free, so divides finish in the order they were accepted.
+- In the cycle the divider starts a divide, which is the cycle that frees its queue entry, the
+  ALU strobes ``div_start`` (modport ``alu`` of ``sct_issue_if``). The strobe is not registered
+  and comes exactly once per divide.
 - Up to three divides can be outstanding in a partition: one in the divider and two queued. The
   divide credit at issue keeps at most two divides between issue and their start, so a divide
-  that reaches the ALU input always finds a queue entry free. Its two beats are accepted in two
-  cycles like any other instruction, and a divide never waits at the ALU input.
+  that reaches the ALU input always finds a queue entry free. Divide beats go to the queue
+  whether or not the main pipe is held, so a divide never waits at the ALU input.
 - The divides that are counted are those in the issue register, a collector unit, the ALU
   staging register, the ALU input and the queue. The count rises in the decision cycle of a
   divide and falls by one on each ``div_start``. Both can happen in one cycle. The decision reads
   the registered count, so a credit returned in the decision cycle is used from the next cycle.
 - Nothing drops an instruction after issue, so every counted divide reaches the divider and
   returns its credit. A divide that traps before issue (a register outside R) is reported at
-  issue and takes no credit. An abort stops issue for the warp but lets its issued divides
-  finish, and these return their credits. A launch leaves the count alone, because a slot is
-  launched again only when its warp is idle. Reset clears the count, the queue and the divider
-  together, since the scheduler and the ALU share the core's reset.
+  issue and takes no credit. Abort is sampled in the decision cycle only and never cancels the
+  issue register, so a divide decided before abort rises is issued and counted. An abort lets
+  the warp's issued divides finish, and these return their credits. A launch leaves the count
+  alone, because a slot is launched again only when its warp is idle. Reset clears the count,
+  the marks, the pointer, the queue and the divider together, since the scheduler and the ALU
+  share the core's reset.
 - One warp alone can keep three divides outstanding, because its scoreboard allows six
-  independent divides. Its fourth divide waits at issue until the divider starts the oldest
-  queued one, about 36 cycles, while the other warps keep the ALU, the FMA pipe and memory busy.
+  independent divides. Its third divide waits at issue until the first is started, a few cycles
+  after its issue, and its fourth until the divider has finished the first, about 36 cycles.
+  Meanwhile the other warps keep the ALU, the FMA pipe and memory busy. The two credits keep the
+  divider busy as long as a divide reaches the queue less than about 36 cycles after its issue.
 - The divider and the main pipe share the output register. A finished divide takes it ahead of
   the main pipe, which holds in its join register for that cycle. The main pipe therefore
   loses at most one writeback slot per divide.
