@@ -91,6 +91,8 @@ module sct_sched
 
   lwarp_id_t last_warp_q;
   logic [DIV_COUNT_W-1:0] div_count_q;  // divides issued and not yet started by the divider
+  logic [WARPS-1:0] div_wait_q;  // head divide held for its credit or turn
+  lwarp_id_t div_last_q;  // warp of the last divide issued
 
   // PER-WARP DECISION
   logic [WARPS-1:0] abort_local;
@@ -111,7 +113,9 @@ module sct_sched
   logic cu_ok_any;
   logic cu_ok_sfu;
   logic cu_ok_lsu;
-  logic cu_ok_div;
+  logic div_free;
+  lwarp_id_t div_turn;
+  logic [WARPS-1:0] div_held;
   logic [WARPS-1:0] age_request;
   logic [WARPS-1:0] age_grant;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -178,7 +182,20 @@ module sct_sched
   assign cu_ok_any = |cu_free;
   assign cu_ok_sfu = cu_ok_any && (sfu_count < CU_COUNT_W'(SFU_CU_CAP));
   assign cu_ok_lsu = cu_ok_any && (lsu_count < CU_COUNT_W'(LSU_CU_CAP));
-  assign cu_ok_div = cu_ok_any && (div_count_q < DIV_COUNT_W'(DIV_CREDITS));
+  assign div_free  = div_count_q < DIV_COUNT_W'(DIV_CREDITS);
+
+  // DIVIDE TURN
+  // While any warp waits for a divide credit, only the first waiting warp after the last divide
+  // issued can take one, so a younger warp is not kept out by a run of older divides.
+  always_comb begin
+    div_turn = '0;
+    for (int i = WARPS - 1; i >= 0; i--) begin
+      if (div_wait_q[i]) div_turn = lwarp_id_t'(i);
+    end
+    for (int i = WARPS - 1; i >= 0; i--) begin
+      if (div_wait_q[i] && (lwarp_id_t'(i) > div_last_q)) div_turn = lwarp_id_t'(i);
+    end
+  end
 
   // HAZARD CHECKS
   for (genvar l = 0; l < WARPS; l++) begin : g_check
@@ -197,6 +214,8 @@ module sct_sched
     logic                        mem_ok;
     logic                        hazard_ok;
     logic                        cu_ok;
+    logic                        divide;
+    logic                        div_ok;
     retire_class_e               rclass;
     sources_t                    mem_sources;
     logic          [SOURCES-1:0] mem_reads;
@@ -276,9 +295,13 @@ module sct_sched
     assign eligible[l] = ibuf.head_valid[l] && !abort_local[l] && !init_local[l] &&
         !trapped_q[l] && (head_trap[l] ? empty : hazard_ok);
 
+    assign divide = is_divide(uop.pipe, uop.func);
+    assign div_ok = div_free && (!(|div_wait_q) || (div_turn == lwarp_id_t'(l)));
+    assign div_held[l] = eligible[l] && !head_trap[l] && divide && !div_ok;
+
     always_comb begin
       case (uop.pipe)
-        PIPE_ALU: cu_ok = is_divide(uop.pipe, uop.func) ? cu_ok_div : cu_ok_any;
+        PIPE_ALU: cu_ok = divide ? (cu_ok_any && div_ok) : cu_ok_any;
         PIPE_SFU: cu_ok = cu_ok_sfu;
         PIPE_LSU: cu_ok = cu_ok_lsu;
         default:  cu_ok = cu_ok_any;
@@ -459,6 +482,7 @@ module sct_sched
         trapped_q[l] <= 1'b0;
         fcsr_q[l] <= '0;
         starve_q[l] <= '0;
+        div_wait_q[l] <= 1'b0;
       end else begin
         sb_valid_q[l] <= (sb_valid_q[l] & ~sb_free) | sb_alloc;
         inflight_q[l] <= inflight_next;
@@ -479,6 +503,10 @@ module sct_sched
         else if (inflight_next == '0) serial_q[l] <= 1'b0;
 
         if (trap_now && (new_warp == lwarp_id_t'(l))) trapped_q[l] <= 1'b1;
+
+        if (abort_local[l] || (new_here && is_divide(new_entry.uop.pipe, new_entry.uop.func)))
+          div_wait_q[l] <= 1'b0;
+        else if (div_held[l]) div_wait_q[l] <= 1'b1;
 
         if (fcsr_write || (flags != '0)) fcsr_q[l] <= fcsr_value | {3'b000, flags};
 
@@ -550,6 +578,11 @@ module sct_sched
   always_ff @(posedge clk_i) begin
     if (!rst_ni) div_count_q <= '0;
     else div_count_q <= div_count_q + DIV_COUNT_W'(issue_div) - DIV_COUNT_W'(issue.div_start);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) div_last_q <= '0;
+    else if (issue_div) div_last_q <= new_warp;
   end
 
   // ISSUE REGISTER
