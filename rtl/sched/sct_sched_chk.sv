@@ -20,6 +20,7 @@ module sct_sched_chk
     input logic          [             NUM_CU-1:0] collected_i,
     input logic                                    div_start_i,
     input logic          [        DIV_COUNT_W-1:0] div_count_i,
+    input logic          [WARPS_PER_PARTITION-1:0] div_wait_i,
     input logic                                    retire_valid_i [4],
     input lwarp_id_t                               retire_warp_i  [4],
     input reg_t                                    retire_rd_i    [4],
@@ -358,6 +359,38 @@ module sct_sched_chk
       count_t'(div_count_i) == divides_q + count_t'(issue_div))
   else $error("divide count %0d, issued and not started %0d", div_count_i, divides_q);
 
+  // A warp waiting for a divide credit sees at most one divide of each other warp before its
+  // own. The marks of the decision cycle are compared with the issue register a cycle later.
+  logic   [WARPS-1:0] div_wait_q;
+  count_t             div_ahead_q[WARPS];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      div_wait_q <= '0;
+      for (int l = 0; l < WARPS; l++) div_ahead_q[l] <= '0;
+    end else begin
+      div_wait_q <= div_wait_i;
+      for (int l = 0; l < WARPS; l++) begin
+        if (!div_wait_q[l]) div_ahead_q[l] <= '0;
+        else if (issue_div && (issue_warp_i != lwarp_id_t'(l)))
+          div_ahead_q[l] <= div_ahead_q[l] + 1'b1;
+      end
+    end
+  end
+
+  logic div_overtaken;
+
+  always_comb begin
+    div_overtaken = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      if (div_ahead_q[l] > count_t'(WARPS - 1)) div_overtaken = 1'b1;
+    end
+  end
+
+  a_div_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !div_overtaken)
+  else $error("a warp waiting for a divide credit was passed by more than %0d divides", WARPS - 1);
+
   // With every warp idle no divide can be short of its start, so no credit is held back.
   a_div_credit_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &warp_idle_i |-> divides_q == '0)
@@ -486,6 +519,7 @@ bind sct_sched sct_sched_chk #(
     .collected_i    (issue.collected),
     .div_start_i    (issue.div_start),
     .div_count_i    (div_count_q),
+    .div_wait_i     (div_wait_q),
     .retire_valid_i (retire.valid),
     .retire_warp_i  (retire.warp),
     .retire_rd_i    (retire.rd),
