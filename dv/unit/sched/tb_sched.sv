@@ -291,6 +291,8 @@ module tb_sched;
   logic       [REGS-1:0] m_cu_reads        [      NUM_CU];
   int                    m_last_warp;
   int                    m_div_count;
+  bit                    m_div_wait        [       WARPS];
+  int                    m_div_last;
   bit                    m_rq_valid        [       WARPS];
   bit                    m_rq_woken        [       WARPS];
   wait_res_e             m_rq_res          [       WARPS];
@@ -436,7 +438,18 @@ module tb_sched;
     return best;
   endfunction
 
+  // A divide needs a credit and, while any warp waits for one, its turn.
+  function automatic bit divide_allowed(input int w);
+    int turn = -1;
+    for (int i = 1; i <= WARPS; i++) begin
+      int v = (m_div_last + i) % WARPS;
+      if (turn < 0 && m_div_wait[v]) turn = v;
+    end
+    return (m_div_count < DIV_CREDITS) && (turn < 0 || turn == w);
+  endfunction
+
   bit d_eligible [WARPS];
+  bit d_div_held [WARPS];
   bit d_candidate[WARPS];
   int d_kind;
   int d_warp;
@@ -448,10 +461,10 @@ module tb_sched;
     int replay_warp = -1;
     for (int w = 0; w < WARPS; w++) begin
       d_eligible[w] = ready_ignoring_cu(w, 1'b1);
+      d_div_held[w] = d_eligible[w] && !head_traps(w, ibuf.head[w].uop) &&
+          is_divide(ibuf.head[w].uop) && !divide_allowed(w);
       d_candidate[w] = d_eligible[w] &&
-          (head_traps(w, ibuf.head[w].uop) ||
-           (cu_allows(ibuf.head[w].uop.pipe) &&
-            (!is_divide(ibuf.head[w].uop) || m_div_count < DIV_CREDITS)));
+          (head_traps(w, ibuf.head[w].uop) || (cu_allows(ibuf.head[w].uop.pipe) && !d_div_held[w]));
       if (d_eligible[w] && !d_candidate[w]) begin
         if (cu_allows(ibuf.head[w].uop.pipe)) stat_block_div++;
         else stat_block_cap++;
@@ -521,6 +534,7 @@ module tb_sched;
     m_starve[w] = 0;
     m_rq_valid[w] = 0;
     m_rq_woken[w] = 0;
+    m_div_wait[w] = 0;
   endtask
 
   task automatic model_update();
@@ -548,7 +562,10 @@ module tb_sched;
         m_mem_pc[d_warp] = ibuf.head[d_warp].pc;
       end
       if (u.serial) m_serial[d_warp] = 1;
-      if (is_divide(u)) m_div_count++;
+      if (is_divide(u)) begin
+        m_div_count++;
+        m_div_last = d_warp;
+      end
       m_last_warp = d_warp;
     end else if (d_kind == KIND_REPLAY) begin
       cu = free_cu();
@@ -560,6 +577,13 @@ module tb_sched;
       m_rq_woken[d_warp] = 0;
     end else if (d_kind == KIND_TRAP) begin
       m_trapped[d_warp] = 1;
+    end
+
+    // Divide turn marks
+    for (int w = 0; w < WARPS; w++) begin
+      if (warp_ctl.abort[w] || (d_kind == KIND_NEW && d_warp == w && is_divide(ibuf.head[w].uop)))
+        m_div_wait[w] = 0;
+      else if (d_div_held[w]) m_div_wait[w] = 1;
     end
 
     // Starvation counts
@@ -975,6 +999,7 @@ module tb_sched;
     end
     m_last_warp = 0;
     m_div_count = 0;
+    m_div_last  = 0;
     issue_log_warp.delete();
     issue_log_cycle.delete();
     trap_log_warp.delete();
@@ -1420,6 +1445,35 @@ module tb_sched;
     run_to_end("divide credits on abort");
   endtask
 
+  // Two warps with six divides each. Credits go by turn, so the older warp does not take them
+  // all before the younger one issues its first.
+  task automatic phase_divide_turn();
+    int first[$];
+    int second[$];
+    int second_before;
+    start_phase("divide turns", 32'h5eed_000e, 1'b0);
+    set_knobs_default();
+    knob_bubble_pct = 0;
+    knob_div_cycles_min = 30;
+    knob_div_cycles_max = 30;
+    for (int i = 0; i < 6; i++) append(0, divide_uop(i, r_int(1 + i)), '1);
+    for (int i = 0; i < 6; i++) append(1, divide_uop(i, r_int(1 + i)), '1);
+    launch(0);
+    launch(1);
+    run_to_end("divide turns");
+    issues_of(0, first);
+    issues_of(1, second);
+    if (first.size() == 6 && second.size() == 6) begin
+      second_before = 0;
+      foreach (second[i]) if (second[i] < first[5]) second_before++;
+      expect_true(second[0] < first[3],
+                  "divide turns: the younger warp must get the third or fourth credit");
+      expect_true(second_before >= 4, "divide turns: credits must alternate between waiting warps");
+    end else begin
+      expect_true(0, "divide turns: every divide must issue");
+    end
+  endtask
+
   // Reset with divides in the collector and the divider: the count starts again from zero.
   task automatic phase_divide_reset();
     int divides[$];
@@ -1468,6 +1522,7 @@ module tb_sched;
     phase_scoreboard();
     phase_divide();
     phase_divide_abort();
+    phase_divide_turn();
     phase_divide_reset();
     phase_random("random greedy-then-oldest", 32'h1234_5678, 1'b0, 150);
     phase_random("random round-robin", 32'h9abc_def1, 1'b1, 150);
