@@ -387,6 +387,11 @@ module sct_sched_chk
     end
   end
 
+  a_div_from_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_div && (div_wait_q != '0) |-> div_wait_q[issue_warp_i])
+  else $error("warp %0d took a divide credit ahead of a waiting warp", issue_warp_i);
+
   a_div_turn :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !div_overtaken)
   else $error("a warp waiting for a divide credit was passed by more than %0d divides", WARPS - 1);
@@ -493,6 +498,10 @@ module sct_sched_chk
   c_div_credits_used :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       divides_q + count_t'(issue_div) == count_t'(DIV_CREDITS));
+
+  c_div_turn_waited :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_div &&
+      ((div_wait_q & ~(WARPS'(1) << issue_warp_i)) != '0));
 
   c_refusal_with_lanes_left :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refuse_valid_i && ($countones(
