@@ -197,3 +197,71 @@ not exist yet says so.
      - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
        check) in every run; top-level test ``mshr_misalign`` (refusal before the abort; the
        other order is not built, listed).
+   * - DR-24
+     - Seven older warps spin on a lock word with a REMU in every iteration, and the youngest
+       warp, which holds the lock, waits at issue on a DIV before the store that frees it. With
+       credits taken by the usual pick, a returned credit goes to an older held warp whenever
+       one is held, so the youngest warp can wait without bound. A run of independent divides in
+       one old warp also takes every credit before a younger warp gets one.
+     - high
+     - Credits are granted in turn. A warp held on a divide is marked, and while any warp is
+       marked only the first marked warp after the last divide issued can take a credit. A
+       marked warp waits for at most 15 divides of other warps (7 in the Small build).
+     - Assertions ``a_div_turn`` and ``a_div_from_waiting`` of the scheduler checker in every
+       run; scheduler unit test (divide turns), which a copy of the scheduler without the turn
+       fails. The lock case is not built as a kernel.
+   * - DR-25
+     - A divide that is counted and never started takes a credit for good: a DIV to x0 retired
+       from the main pipe, a trapping divide counted at issue, or an abort that cancels the issue
+       register. After two such events no divide of the partition issues again.
+     - high
+     - The notes now state that every divide goes through the divider whatever its rd and
+       divisor, that a divide trapping at issue is never counted, and that abort never cancels
+       the issue register. The design already worked this way.
+     - Assertions ``a_div_count``, ``a_div_start_counted`` and ``a_div_credit_idle`` of the
+       scheduler checker in every run; top-level test ``div_credit`` (a DIV to x0, a trapping
+       divide, an abort with divides in flight and a CTA that divides after it); scheduler unit
+       tests (divide credits on abort, across reset).
+   * - DR-26
+     - A divide reaches the ALU input while the main pipe holds its join register. If divide
+       beats shared the main pipe's ready, the divide would wait with a queue entry free, and an
+       entry started after beat 0 alone would divide stale operands in lanes 16 to 31.
+     - medium
+     - The notes now state that divide beats go to the queue whether or not the main pipe is
+       held, and that an entry is started only after beat 1 is written. The design already
+       worked this way.
+     - Assertion ``a_divide_never_waits`` of the ALU checker (a divide presented at the input
+       is accepted in the same cycle) in every run; ``div_alu``, ``div_alu_large``, ``int_ops``.
+   * - DR-27
+     - The hold was described only as like the SFU cap, which the notes do not define, so the
+       greedy claim of a held warp and its part in the starvation priority were open.
+     - low
+     - The notes describe the hold directly: a held divide is not a candidate, a greedy warp
+       held on a divide loses its claim to the warp picked instead, and the held warp counts as
+       passed over for the starvation priority.
+     - Scheduler unit testbench, whose model holds divides by this rule and is compared with
+       every issue and pop.
+   * - DR-28
+     - A partition whose warps all run divides reads an ALU_BUSY of about 6%, while the divider
+       is busy every cycle. No counter shows the divider or the divide hold.
+     - low
+     - Not fixed. The counters are the specification's and this change does not alter them. A
+       divide-bound partition shows as a low issue count together with a low ALU_BUSY.
+     - None.
+   * - DR-29
+     - ``div_start`` was placed on ``sct_issue_if`` without naming the ALU's modport or saying
+       whether it is registered, so the credit could come back a cycle late or more than once.
+     - low
+     - The notes name the modport (``alu``) and state that the strobe is not registered and
+       comes exactly once per divide.
+     - Assertions ``a_div_start_counted`` and ``a_div_count`` of the scheduler checker in every
+       run.
+   * - DR-30
+     - The notes said that a warp's fourth divide waits at issue. Its third waits as well, until
+       the first is started a few cycles after its issue, and the condition under which two
+       credits keep the divider busy was not written.
+     - low
+     - The notes give both waits and the condition (a divide reaches the queue less than about
+       36 cycles after its issue).
+     - Scheduler unit tests (divide credits: two divides at once and the fourth after the first
+       has finished; divide credits on abort: the third after the first start).
