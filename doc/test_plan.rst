@@ -81,15 +81,17 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
        while threads wait
      - convergence unit testbench, ``gen_branch``, ``bar_diverge``
    * - sct_sched_chk
-     - replayed issue; replay entry dropped by an abort; refusal with lanes left
-     - scheduler unit testbench, ``coalesced``
+     - replayed issue; replay entry dropped by an abort; refusal with lanes left; both divide
+       credits taken; a divide issued while another warp waits for its turn
+     - scheduler unit testbench, ``coalesced``, ``div_alu``, ``div_credit``
    * - sct_opc_chk
      - three sources in one bank while a writeback targets it; all four collector units busy;
        staging register full
      - collector unit testbench, ``fma_random``, ``fma_peak``
    * - sct_alu_chk
-     - every vote, ballot and shuffle form; divide by zero; divide overflow
-     - ``warp_ops``, ``int_ops``
+     - every vote, ballot and shuffle form; divide by zero; divide overflow; three divides
+       outstanding
+     - ``warp_ops``, ``int_ops``, ``div_alu``, ``div_credit``
    * - sct_fma_chk
      - each rounding mode and dynamic rounding; subnormal in and out; quiet and signaling NaN;
        infinity; zero times infinity; infinity cancel; conversion out of range; exact zero sum;
