@@ -147,6 +147,30 @@ about 36 cycles in the divider.
   the divide queue. The cycles in which the divider iterates are not counted, so a cycle in
   which a divide runs and a main-pipe beat is accepted counts once.
 
+Special function unit (``sct_sfu``)
+-----------------------------------
+
+Each partition has one SFU of four lanes. It takes an instruction's two beats into an input
+buffer and works through the warp in groups of four lanes, one group a cycle. The results are
+gathered in a warp-wide result register, and every instruction sends one writeback.
+
+- Only the groups that hold an active lane are issued, in increasing order, and group 7 is
+  always issued last because it closes the instruction. Groups 0 to 3 can issue before beat 1
+  arrives.
+- The approximate functions run in a pipeline of 15 stages in each lane, which takes a new group
+  every cycle. A group's result is written into the result register 15 cycles after the group
+  issues. An instruction whose only active group is group 7 therefore offers its writeback 17
+  cycles after its beat 1 is accepted, and one with all 32 lanes active 23 cycles after.
+- Divide and square root use four recurrence units, one per lane, which start together on one
+  group and keep it until all four are done. Such a group issues only when the approximate
+  pipeline and the units are empty, so results are written in issue order.
+- A queue of four entries holds each instruction from the issue of its last group until its
+  writeback. The last group waits while the queue is full, and writebacks leave in order.
+- The scheduler lets at most two collector units hold SFU instructions at once.
+- Every instruction reaches the SFU with at least one active lane. Its mask is the group of a
+  convergence redirect, which is never empty, and only memory instructions are replayed with
+  part of their lanes. The SFU picks its first group on this assumption.
+
 LSU input (``sct_lsu_in_if``)
 -----------------------------
 
