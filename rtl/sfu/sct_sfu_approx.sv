@@ -1,4 +1,4 @@
-// One lane of the SFU's table-interpolated functions, twelve stages deep.
+// One lane of the SFU's table-interpolated functions, fifteen stages deep.
 module sct_sfu_approx
   import sct_pkg::*;
   import sct_fp_pkg::*;
@@ -22,6 +22,11 @@ module sct_sfu_approx
   localparam int unsigned C1_W = 28;
   localparam int unsigned C2_W = 20;
   localparam int unsigned COEF_FRAC = 31;
+  localparam int unsigned LIN_W = C1_W + DX_W + 1;
+  localparam int unsigned QUAD_W = C2_W + 2 * DQ_W + 1;
+  localparam int unsigned DX_LO_W = DX_W / 2;  // offset bits of the low linear product
+  localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
+  localparam int unsigned POLY_LO_W = 17;  // polynomial bits of the low log2 product
   localparam int unsigned LOG_T_W = 25;  // m - 1 with 24 fraction bits
   localparam int unsigned LOG_FRAC = 55;  // fraction bits of the log2 sum
   localparam int signed SMALL_ANGLE_EXP = -12;  // sin x = x and cos x = 1 below 2^-11
@@ -73,6 +78,19 @@ module sct_sfu_approx
     return count;
   endfunction
 
+  // STAGE 0: OPERAND REGISTER
+  // The operand is registered before any arithmetic, because the group select in front of it
+  // leaves too little of the cycle for the turns product.
+  sfu_func_e s0_func_q;
+  word_t s0_x_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      s0_func_q <= func_i;
+      s0_x_q <= x_i;
+    end
+  end
+
   // STAGE 1: UNPACK, NORMALIZE, SPECIAL INPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   // Normal and subnormal inputs take the same path.
@@ -90,12 +108,12 @@ module sct_sfu_approx
   logic in_nan;
 
   always_comb begin
-    in_class = classify(x_i);
+    in_class = classify(s0_x_q);
     in_nan = in_class.snan || in_class.qnan;
-    raw_mant = mantissa(x_i);
+    raw_mant = mantissa(s0_x_q);
     in_zeros = lead_zeros24(raw_mant);
     norm_mant = raw_mant << in_zeros;
-    raw_exp = sexp_t'(exponent(x_i)) - sexp_t'(BIAS);
+    raw_exp = sexp_t'(exponent(s0_x_q)) - sexp_t'(BIAS);
     norm_exp = raw_exp - sexp_t'(in_zeros);
 
     exp2_shift = 6'(sexp_t'(EXP2_RANGE_EXP - 1) - raw_exp);
@@ -104,21 +122,21 @@ module sct_sfu_approx
 
     special = CANONICAL_NAN;
     special_valid = in_nan;
-    unique case (func_i)
+    unique case (s0_func_q)
       SFU_RCP: begin
         if (in_class.zero) begin
-          special = {x_i[31], INF_BITS[30:0]};
+          special = {s0_x_q[31], INF_BITS[30:0]};
           special_valid = 1'b1;
         end else if (in_class.infinity) begin
-          special = {x_i[31], 31'd0};
+          special = {s0_x_q[31], 31'd0};
           special_valid = 1'b1;
         end
       end
       SFU_RSQ: begin
         if (in_class.zero) begin
-          special = {x_i[31], INF_BITS[30:0]};
+          special = {s0_x_q[31], INF_BITS[30:0]};
           special_valid = 1'b1;
-        end else if (x_i[31]) begin
+        end else if (s0_x_q[31]) begin
           special_valid = 1'b1;
         end else if (in_class.infinity) begin
           special = '0;
@@ -127,7 +145,7 @@ module sct_sfu_approx
       end
       SFU_EXP2: begin
         if (!in_nan && (in_class.infinity || raw_exp >= sexp_t'(EXP2_RANGE_EXP))) begin
-          special = x_i[31] ? 32'd0 : INF_BITS;
+          special = s0_x_q[31] ? 32'd0 : INF_BITS;
           special_valid = 1'b1;
         end
       end
@@ -135,7 +153,7 @@ module sct_sfu_approx
         if (in_class.zero) begin
           special = {1'b1, INF_BITS[30:0]};
           special_valid = 1'b1;
-        end else if (x_i[31]) begin
+        end else if (s0_x_q[31]) begin
           special_valid = 1'b1;
         end else if (in_class.infinity) begin
           special = INF_BITS;
@@ -145,7 +163,7 @@ module sct_sfu_approx
       SFU_SIN, SFU_COS: begin
         if (in_class.infinity) special_valid = 1'b1;
         else if (!in_nan && raw_exp <= sexp_t'(SMALL_ANGLE_EXP)) begin
-          special = (func_i == SFU_SIN) ? x_i : ONE_BITS;
+          special = (s0_func_q == SFU_SIN) ? s0_x_q : ONE_BITS;
           special_valid = 1'b1;
         end
       end
@@ -162,7 +180,12 @@ module sct_sfu_approx
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      side1_q <= '{func: func_i, sign: x_i[31], special: special, special_valid: special_valid};
+      side1_q <= '{
+          func: s0_func_q,
+          sign: s0_x_q[31],
+          special: special,
+          special_valid: special_valid
+      };
       s1_mant_q <= norm_mant;
       s1_exp_q <= norm_exp;
       s1_raw_exp_q <= raw_exp;
@@ -357,11 +380,15 @@ module sct_sfu_approx
     end
   end
 
-  // STAGE 6: LINEAR AND QUADRATIC TERMS
+  // STAGE 6: PARTIAL PRODUCTS
+  // Each product is taken in two halves of the offset or its square and summed in the next
+  // stage, so that no stage holds a whole 28 x 23 or 20 x 33 multiply.
   side_t side6_q;
   logic signed [C0_W-1:0] s6_c0_q;
-  logic signed [C1_W+DX_W:0] s6_linear_q;
-  logic signed [C2_W+2*DQ_W:0] s6_quadratic_q;
+  logic signed [C1_W+DX_LO_W:0] s6_linear_high_q;
+  logic signed [C1_W+DX_LO_W:0] s6_linear_low_q;
+  logic signed [C2_W+DQ_LO_W:0] s6_quadratic_high_q;
+  logic signed [C2_W+DQ_LO_W:0] s6_quadratic_low_q;
   logic s6_peak_q;
   sexp_t s6_result_exp_q;
   logic s6_result_sign_q;
@@ -372,8 +399,10 @@ module sct_sfu_approx
     if (advance_i) begin
       side6_q <= side5_q;
       s6_c0_q <= s5_c0_q;
-      s6_linear_q <= s5_c1_q * $signed({1'b0, s5_offset_q});
-      s6_quadratic_q <= s5_c2_q * $signed({1'b0, s5_square_q});
+      s6_linear_high_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_W-1:DX_LO_W]});
+      s6_linear_low_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_LO_W-1:0]});
+      s6_quadratic_high_q <= s5_c2_q * $signed({1'b0, s5_square_q[2*DQ_W-1:DQ_LO_W]});
+      s6_quadratic_low_q <= s5_c2_q * $signed({1'b0, s5_square_q[DQ_LO_W-1:0]});
       s6_peak_q <= s5_peak_q;
       s6_result_exp_q <= s5_result_exp_q;
       s6_result_sign_q <= s5_result_sign_q;
@@ -382,16 +411,20 @@ module sct_sfu_approx
     end
   end
 
-  // STAGE 7: POLYNOMIAL SUM
-  logic signed [C0_W-1:0] poly;
+  // STAGE 7: LINEAR AND QUADRATIC TERMS
+  logic signed [ LIN_W-1:0] linear;
+  logic signed [QUAD_W-1:0] quadratic;
 
   always_comb begin
-    poly = s6_c0_q + C0_W'(s6_linear_q >>> DX_W) + C0_W'(s6_quadratic_q >>> (2 * DQ_W));
-    if (s6_peak_q) poly = C0_W'(1) << COEF_FRAC;
+    linear = (LIN_W'(s6_linear_high_q) <<< DX_LO_W) + LIN_W'(s6_linear_low_q);
+    quadratic = (QUAD_W'(s6_quadratic_high_q) <<< DQ_LO_W) + QUAD_W'(s6_quadratic_low_q);
   end
 
   side_t side7_q;
-  logic signed [C0_W-1:0] s7_poly_q;
+  logic signed [C0_W-1:0] s7_c0_q;
+  logic signed [C0_W-1:0] s7_linear_q;
+  logic signed [C0_W-1:0] s7_quadratic_q;
+  logic s7_peak_q;
   sexp_t s7_result_exp_q;
   logic s7_result_sign_q;
   logic signed [LOG_T_W-1:0] s7_log_t_q;
@@ -400,7 +433,10 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side7_q <= side6_q;
-      s7_poly_q <= poly;
+      s7_c0_q <= s6_c0_q;
+      s7_linear_q <= C0_W'(linear >>> DX_W);
+      s7_quadratic_q <= C0_W'(quadratic >>> (2 * DQ_W));
+      s7_peak_q <= s6_peak_q;
       s7_result_exp_q <= s6_result_exp_q;
       s7_result_sign_q <= s6_result_sign_q;
       s7_log_t_q <= s6_log_t_q;
@@ -408,99 +444,188 @@ module sct_sfu_approx
     end
   end
 
-  // STAGE 8: LOG2 PRODUCT
-  logic signed [LOG_T_W+C0_W-1:0] log_product;
+  // STAGE 8: POLYNOMIAL SUM
+  logic signed [C0_W-1:0] poly;
 
-  assign log_product = s7_log_t_q * s7_poly_q;
+  always_comb begin
+    poly = s7_c0_q + s7_linear_q + s7_quadratic_q;
+    if (s7_peak_q) poly = C0_W'(1) << COEF_FRAC;
+  end
 
   side_t side8_q;
-  logic signed [MAG_W-1:0] s8_value_q;
+  logic signed [C0_W-1:0] s8_poly_q;
   sexp_t s8_result_exp_q;
   logic s8_result_sign_q;
+  logic signed [LOG_T_W-1:0] s8_log_t_q;
   sexp_t s8_log_exp_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side8_q <= side7_q;
-      if (side7_q.func == SFU_LOG2) s8_value_q <= MAG_W'(log_product);
-      else s8_value_q <= MAG_W'(s7_poly_q);
+      s8_poly_q <= poly;
       s8_result_exp_q <= s7_result_exp_q;
       s8_result_sign_q <= s7_result_sign_q;
+      s8_log_t_q <= s7_log_t_q;
       s8_log_exp_q <= s7_log_exp_q;
     end
   end
 
-  // STAGE 9: LOG2 EXPONENT ADDED
+  // STAGE 9: LOG2 PARTIAL PRODUCTS
+  // Other functions pass the polynomial on in the low half with a zero high half.
+  localparam int unsigned POLY_HIGH_W = C0_W - POLY_LO_W;
+  localparam int unsigned LOG_HIGH_W = LOG_T_W + POLY_HIGH_W;
+  localparam int unsigned LOG_LOW_W = LOG_T_W + POLY_LO_W + 1;
+
+  logic is_log;
+  logic signed [LOG_HIGH_W-1:0] log_high;
+  logic signed [LOG_LOW_W-1:0] log_low;
+
+  assign is_log   = side8_q.func == SFU_LOG2;
+  assign log_high = s8_log_t_q * $signed(s8_poly_q[C0_W-1:POLY_LO_W]);
+  assign log_low  = s8_log_t_q * $signed({1'b0, s8_poly_q[POLY_LO_W-1:0]});
+
   side_t side9_q;
-  logic signed [MAG_W-1:0] s9_value_q;
+  logic signed [LOG_HIGH_W-1:0] s9_high_q;
+  logic signed [LOG_LOW_W-1:0] s9_low_q;
+  sexp_t s9_log_exp_q;
   sexp_t s9_result_exp_q;
   logic s9_result_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side9_q <= side8_q;
-      if (side8_q.func == SFU_LOG2) s9_value_q <= s8_value_q + (MAG_W'(s8_log_exp_q) << LOG_FRAC);
-      else s9_value_q <= s8_value_q;
-      s9_result_exp_q  <= s8_result_exp_q;
+      s9_high_q <= is_log ? log_high : '0;
+      s9_low_q <= is_log ? log_low : LOG_LOW_W'(s8_poly_q);
+      s9_log_exp_q <= is_log ? s8_log_exp_q : '0;
+      s9_result_exp_q <= s8_result_exp_q;
       s9_result_sign_q <= s8_result_sign_q;
     end
   end
 
-  // STAGE 10: MAGNITUDE
+  // STAGE 10: LOG2 PRODUCT AND EXPONENT ADDED
   side_t side10_q;
-  logic [MAG_W-1:0] s10_magnitude_q;
+  logic signed [MAG_W-1:0] s10_value_q;
   sexp_t s10_result_exp_q;
   logic s10_result_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side10_q <= side9_q;
-      s10_magnitude_q <= s9_value_q[MAG_W-1] ? MAG_W'(-s9_value_q) : MAG_W'(s9_value_q);
+      s10_value_q <= (MAG_W'(s9_high_q) <<< POLY_LO_W) + MAG_W'(s9_low_q) +
+          (MAG_W'(s9_log_exp_q) << LOG_FRAC);
       s10_result_exp_q <= s9_result_exp_q;
-      s10_result_sign_q <= (side9_q.func == SFU_LOG2) ? s9_value_q[MAG_W-1] : s9_result_sign_q;
+      s10_result_sign_q <= s9_result_sign_q;
     end
   end
 
-  // STAGE 11: NORMALIZE
-  logic [LZC_W-1:0] mag_zeros;
-  logic [MAG_W-1:0] mag_shifted;
-
-  assign mag_zeros   = lead_zeros64(s10_magnitude_q);
-  assign mag_shifted = s10_magnitude_q << mag_zeros;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the special result is still needed here.
+  // STAGE 11: MAGNITUDE
   side_t side11_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SIG_W-1:0] s11_sig_q;
-  logic s11_sticky_q;
-  logic s11_zero_q;
-  sexp_t s11_exp_q;
-  logic s11_sign_q;
+  logic [MAG_W-1:0] s11_magnitude_q;
+  sexp_t s11_result_exp_q;
+  logic s11_result_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side11_q <= side10_q;
-      s11_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
-      s11_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
-      s11_zero_q <= s10_magnitude_q == '0;
-      s11_exp_q <= s10_result_exp_q + sexp_t'(MAG_W - 1) - sexp_t'(mag_zeros);
-      s11_sign_q <= s10_result_sign_q;
+      s11_magnitude_q <= s10_value_q[MAG_W-1] ? MAG_W'(-s10_value_q) : MAG_W'(s10_value_q);
+      s11_result_exp_q <= s10_result_exp_q;
+      s11_result_sign_q <= (side10_q.func == SFU_LOG2) ? s10_value_q[MAG_W-1] : s10_result_sign_q;
     end
   end
 
-  // STAGE 12: ROUND TO NEAREST EVEN
+  // STAGE 12: NORMALIZE
+  // The exponent is finished in the next stage, so the shift count is not also subtracted here.
+  localparam int signed PACK_BIAS = MAG_W - 1 + BIAS;
+
+  logic [LZC_W-1:0] mag_zeros;
+  logic [MAG_W-1:0] mag_shifted;
+
+  assign mag_zeros   = lead_zeros64(s11_magnitude_q);
+  assign mag_shifted = s11_magnitude_q << mag_zeros;
+
+  side_t side12_q;
+  logic [SIG_W-1:0] s12_sig_q;
+  logic s12_sticky_q;
+  logic s12_zero_q;
+  sexp_t s12_exp_base_q;  // biased exponent before the shift count
+  logic [LZC_W-1:0] s12_zeros_q;
+  logic s12_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side12_q <= side11_q;
+      s12_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
+      s12_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
+      s12_zero_q <= s11_magnitude_q == '0;
+      s12_exp_base_q <= s11_result_exp_q + sexp_t'(PACK_BIAS);
+      s12_zeros_q <= mag_zeros;
+      s12_sign_q <= s11_result_sign_q;
+    end
+  end
+
+  // STAGE 13: DENORMALIZE, ROUNDING DECISION
+  // The same steps as the package's round_pack for round to nearest even, split over two
+  // stages. The approximate functions raise no flags, so none are formed.
+  localparam int unsigned FIELD_W = EXP_W + 2;
+
+  sexp_t biased;
+  logic [SEXP_W-1:0] denorm;
+  logic [SIG_W-1:0] shifted;
+  logic [SIG_W-1:0] lost;
+  logic [FIELD_W-1:0] exp_field;
+  logic sticky;
+  logic up;
+
+  always_comb begin
+    biased = s12_exp_base_q - sexp_t'({1'b0, s12_zeros_q});
+    denorm = SEXP_W'(sexp_t'(1) - biased);
+    shifted = s12_sig_q;
+    lost = '0;
+    exp_field = biased[FIELD_W-1:0];
+    if (biased < sexp_t'(1)) begin
+      exp_field = '0;
+      if (denorm >= SEXP_W'(SIG_W)) begin
+        shifted = '0;
+        lost = s12_sig_q;
+      end else begin
+        shifted = s12_sig_q >> denorm;
+        lost = s12_sig_q << (SEXP_W'(SIG_W) - denorm);
+      end
+    end
+    sticky = s12_sticky_q || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
+    up = round_up(RM_RNE, s12_sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // The approximate functions raise no flags.
-  logic [36:0] packed_result;
+  // Only the special result is still needed here.
+  side_t side13_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [FIELD_W+FRAC_W-1:0] s13_unrounded_q;
+  logic s13_up_q;
+  logic s13_zero_q;
+  logic s13_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side13_q <= side12_q;
+      s13_unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
+      s13_up_q <= up;
+      s13_zero_q <= s12_zero_q;
+      s13_sign_q <= s12_sign_q;
+    end
+  end
+
+  // STAGE 14: ROUND AND PACK
+  logic [FIELD_W+FRAC_W-1:0] rounded;
   word_t final_result;
 
   always_comb begin
-    packed_result = round_pack(s11_sign_q, s11_exp_q, s11_sig_q, s11_sticky_q, RM_RNE);
-    if (side11_q.special_valid) final_result = side11_q.special;
-    else if (s11_zero_q) final_result = {s11_sign_q, 31'd0};
-    else final_result = packed_result[31:0];
+    rounded = s13_unrounded_q + (FIELD_W + FRAC_W)'(s13_up_q);
+    if (side13_q.special_valid) final_result = side13_q.special;
+    else if (s13_zero_q) final_result = {s13_sign_q, 31'd0};
+    else if (rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX))
+      final_result = overflow_value(RM_RNE, s13_sign_q);
+    else final_result = {s13_sign_q, rounded[EXP_W+FRAC_W-1:0]};
   end
 
   always_ff @(posedge clk_i) begin
