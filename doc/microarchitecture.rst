@@ -157,13 +157,14 @@ gathered in a warp-wide result register, and every instruction sends one writeba
 - Only the groups that hold an active lane are issued, in increasing order, and group 7 is
   always issued last because it closes the instruction. Groups 0 to 3 can issue before beat 1
   arrives.
-- The approximate functions run in a pipeline of 15 stages in each lane, which takes a new group
-  every cycle. A group's result is written into the result register 15 cycles after the group
-  issues. An instruction whose only active group is group 7 therefore offers its writeback 17
-  cycles after its beat 1 is accepted, and one with all 32 lanes active 23 cycles after.
+- The approximate functions run in a pipeline of 16 stages in each lane, which takes a new group
+  every cycle. A group's result is written into the result register 16 cycles after the group
+  issues. An instruction whose only active group is group 7 therefore offers its writeback 18
+  cycles after its beat 1 is accepted, and one with all 32 lanes active 24 cycles after.
 - Divide and square root use four recurrence units, one per lane, which start together on one
-  group and keep it until all four are done. Such a group issues only when the approximate
-  pipeline and the units are empty, so results are written in issue order.
+  group and keep it until all four are done. A unit spends one cycle on setup, 13 on the
+  recurrence and one on rounding. Such a group issues only when the approximate pipeline and
+  the units are empty, so results are written in issue order.
 - A queue of four entries holds each instruction from the issue of its last group until its
   writeback. The last group waits while the queue is full, and writebacks leave in order.
 - The scheduler lets at most two collector units hold SFU instructions at once.
