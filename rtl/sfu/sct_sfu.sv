@@ -14,7 +14,7 @@ module sct_sfu
   localparam int unsigned LANES = 4;
   localparam int unsigned GROUPS = WARP_SIZE / LANES;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned APPROX_DEPTH = 15;
+  localparam int unsigned APPROX_DEPTH = 16;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 

@@ -1,4 +1,4 @@
-// One lane of the SFU's table-interpolated functions, fifteen stages deep.
+// One lane of the SFU's table-interpolated functions, sixteen stages deep.
 module sct_sfu_approx
   import sct_pkg::*;
   import sct_fp_pkg::*;
@@ -26,13 +26,15 @@ module sct_sfu_approx
   localparam int unsigned QUAD_W = C2_W + 2 * DQ_W + 1;
   localparam int unsigned DX_LO_W = DX_W / 2;  // offset bits of the low linear product
   localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
-  localparam int unsigned POLY_LO_W = 17;  // polynomial bits of the low log2 product
+  localparam int unsigned TURN_K_W = PROD_W - MANT_W;
+  localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the low turns product
+  localparam int unsigned POLY_PIECE_W = 11;  // polynomial bits of the low and middle log2 products
   localparam int unsigned LOG_T_W = 25;  // m - 1 with 24 fraction bits
   localparam int unsigned LOG_FRAC = 55;  // fraction bits of the log2 sum
   localparam int signed SMALL_ANGLE_EXP = -12;  // sin x = x and cos x = 1 below 2^-11
   localparam int signed EXP2_RANGE_EXP = 8;  // |x| >= 256 saturates exp2
   localparam int signed TURN_SHIFT = 26;
-  localparam logic [32:0] TURNS_PER_RADIAN = 33'h1_45F3_06DD;  // 2^35 / (2 pi), rounded
+  localparam logic [TURN_K_W-1:0] TURNS_PER_RADIAN = 33'h1_45F3_06DD;  // 2^35 / (2 pi), rounded
   localparam logic [TURN_W-1:0] QUARTER_TURN = 32'h4000_0000;
 
   localparam logic [2:0] TABLE_RCP = 3'd0;
@@ -175,7 +177,8 @@ module sct_sfu_approx
   logic [MANT_W-1:0] s1_mant_q;
   sexp_t s1_exp_q;
   sexp_t s1_raw_exp_q;
-  logic [PROD_W-1:0] s1_turn_product_q;
+  logic [PROD_W-TURN_K_LO_W-1:0] s1_turn_high_q;
+  logic [MANT_W+TURN_K_LO_W-1:0] s1_turn_low_q;
   logic [FIX_W-1:0] s1_fixed_q;
 
   always_ff @(posedge clk_i) begin
@@ -189,22 +192,25 @@ module sct_sfu_approx
       s1_mant_q <= norm_mant;
       s1_exp_q <= norm_exp;
       s1_raw_exp_q <= raw_exp;
-      s1_turn_product_q <= raw_mant * TURNS_PER_RADIAN;
+      s1_turn_high_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_W-1:TURN_K_LO_W];
+      s1_turn_low_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_LO_W-1:0];
       s1_fixed_q <= exp2_fixed;
     end
   end
 
   // STAGE 2: TURNS OF THE ANGLE, EXP2 INTEGER AND FRACTION
+  logic [PROD_W-1:0] turn_product;
   sexp_t turn_shift;
   logic [TURN_W-1:0] turns;
   logic signed [FIX_W:0] exp2_signed;
 
   always_comb begin
-    turn_shift = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
+    turn_product = (PROD_W'(s1_turn_high_q) << TURN_K_LO_W) + PROD_W'(s1_turn_low_q);
+    turn_shift   = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
     if (turn_shift >= sexp_t'(TURN_W)) turns = '0;
-    else if (turn_shift >= 0) turns = TURN_W'(s1_turn_product_q << turn_shift);
+    else if (turn_shift >= 0) turns = TURN_W'(turn_product << turn_shift);
     else if (turn_shift <= -sexp_t'(PROD_W)) turns = '0;
-    else turns = TURN_W'(s1_turn_product_q >> (-turn_shift));
+    else turns = TURN_W'(turn_product >> (-turn_shift));
     exp2_signed = side1_q.sign ? -$signed({1'b0, s1_fixed_q}) : $signed({1'b0, s1_fixed_q});
   end
 
@@ -235,6 +241,8 @@ module sct_sfu_approx
     if (s2_mant_q[FRAC_W-1])
       log_t = $signed({2'b0, s2_mant_q[FRAC_W-1:0]}) - (LOG_T_W'(1) << FRAC_W);
     else log_t = $signed({1'b0, s2_mant_q[FRAC_W-1:0], 1'b0});
+    // Other functions take a factor of one, so the log2 product passes the polynomial on.
+    if (side2_q.func != SFU_LOG2) log_t = LOG_T_W'(1);
   end
 
   side_t side3_q;
@@ -335,7 +343,7 @@ module sct_sfu_approx
       s4_result_exp_q <= result_exp;
       s4_result_sign_q <= result_sign;
       s4_log_t_q <= s3_log_t_q;
-      s4_log_exp_q <= s3_exp_q + sexp_t'(s3_mant_q[FRAC_W-1]);
+      s4_log_exp_q <= (side3_q.func == SFU_LOG2) ? s3_exp_q + sexp_t'(s3_mant_q[FRAC_W-1]) : '0;
     end
   end
 
@@ -471,22 +479,23 @@ module sct_sfu_approx
   end
 
   // STAGE 9: LOG2 PARTIAL PRODUCTS
-  // Other functions pass the polynomial on in the low half with a zero high half.
-  localparam int unsigned POLY_HIGH_W = C0_W - POLY_LO_W;
-  localparam int unsigned LOG_HIGH_W = LOG_T_W + POLY_HIGH_W;
-  localparam int unsigned LOG_LOW_W = LOG_T_W + POLY_LO_W + 1;
+  // The polynomial is taken in three pieces, so that no stage holds a whole 25 x 34 multiply.
+  // The pieces are summed over two stages, two terms at a time.
+  localparam int unsigned LOG_PART_W = LOG_T_W + POLY_PIECE_W + 1;
+  localparam int unsigned LOG_LOW_SUM_W = LOG_PART_W + POLY_PIECE_W;
 
-  logic is_log;
-  logic signed [LOG_HIGH_W-1:0] log_high;
-  logic signed [LOG_LOW_W-1:0] log_low;
+  logic signed [LOG_PART_W-1:0] log_high;
+  logic signed [LOG_PART_W-1:0] log_middle;
+  logic signed [LOG_PART_W-1:0] log_low;
 
-  assign is_log   = side8_q.func == SFU_LOG2;
-  assign log_high = s8_log_t_q * $signed(s8_poly_q[C0_W-1:POLY_LO_W]);
-  assign log_low  = s8_log_t_q * $signed({1'b0, s8_poly_q[POLY_LO_W-1:0]});
+  assign log_high = s8_log_t_q * $signed(s8_poly_q[C0_W-1:2*POLY_PIECE_W]);
+  assign log_middle = s8_log_t_q * $signed({1'b0, s8_poly_q[2*POLY_PIECE_W-1:POLY_PIECE_W]});
+  assign log_low = s8_log_t_q * $signed({1'b0, s8_poly_q[POLY_PIECE_W-1:0]});
 
   side_t side9_q;
-  logic signed [LOG_HIGH_W-1:0] s9_high_q;
-  logic signed [LOG_LOW_W-1:0] s9_low_q;
+  logic signed [LOG_PART_W-1:0] s9_high_q;
+  logic signed [LOG_PART_W-1:0] s9_middle_q;
+  logic signed [LOG_PART_W-1:0] s9_low_q;
   sexp_t s9_log_exp_q;
   sexp_t s9_result_exp_q;
   logic s9_result_sign_q;
@@ -494,76 +503,96 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side9_q <= side8_q;
-      s9_high_q <= is_log ? log_high : '0;
-      s9_low_q <= is_log ? log_low : LOG_LOW_W'(s8_poly_q);
-      s9_log_exp_q <= is_log ? s8_log_exp_q : '0;
+      s9_high_q <= log_high;
+      s9_middle_q <= log_middle;
+      s9_low_q <= log_low;
+      s9_log_exp_q <= s8_log_exp_q;
       s9_result_exp_q <= s8_result_exp_q;
       s9_result_sign_q <= s8_result_sign_q;
     end
   end
 
-  // STAGE 10: LOG2 PRODUCT AND EXPONENT ADDED
+  // STAGE 10: LOG2 LOW PRODUCTS SUMMED
   side_t side10_q;
-  logic signed [MAG_W-1:0] s10_value_q;
+  logic signed [LOG_PART_W-1:0] s10_high_q;
+  logic signed [LOG_LOW_SUM_W-1:0] s10_low_sum_q;
+  sexp_t s10_log_exp_q;
   sexp_t s10_result_exp_q;
   logic s10_result_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side10_q <= side9_q;
-      s10_value_q <= (MAG_W'(s9_high_q) <<< POLY_LO_W) + MAG_W'(s9_low_q) +
-          (MAG_W'(s9_log_exp_q) << LOG_FRAC);
+      s10_high_q <= s9_high_q;
+      s10_low_sum_q <= (LOG_LOW_SUM_W'(s9_middle_q) <<< POLY_PIECE_W) + LOG_LOW_SUM_W'(s9_low_q);
+      s10_log_exp_q <= s9_log_exp_q;
       s10_result_exp_q <= s9_result_exp_q;
       s10_result_sign_q <= s9_result_sign_q;
     end
   end
 
-  // STAGE 11: MAGNITUDE
+  // STAGE 11: LOG2 PRODUCT AND EXPONENT ADDED
   side_t side11_q;
-  logic [MAG_W-1:0] s11_magnitude_q;
+  logic signed [MAG_W-1:0] s11_value_q;
   sexp_t s11_result_exp_q;
   logic s11_result_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side11_q <= side10_q;
-      s11_magnitude_q <= s10_value_q[MAG_W-1] ? MAG_W'(-s10_value_q) : MAG_W'(s10_value_q);
+      s11_value_q <= (MAG_W'(s10_high_q) <<< (2 * POLY_PIECE_W)) + MAG_W'(s10_low_sum_q) +
+          (MAG_W'(s10_log_exp_q) << LOG_FRAC);
       s11_result_exp_q <= s10_result_exp_q;
-      s11_result_sign_q <= (side10_q.func == SFU_LOG2) ? s10_value_q[MAG_W-1] : s10_result_sign_q;
+      s11_result_sign_q <= s10_result_sign_q;
     end
   end
 
-  // STAGE 12: NORMALIZE
+  // STAGE 12: MAGNITUDE
+  side_t side12_q;
+  logic [MAG_W-1:0] s12_magnitude_q;
+  sexp_t s12_result_exp_q;
+  logic s12_result_sign_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      side12_q <= side11_q;
+      s12_magnitude_q <= s11_value_q[MAG_W-1] ? MAG_W'(-s11_value_q) : MAG_W'(s11_value_q);
+      s12_result_exp_q <= s11_result_exp_q;
+      s12_result_sign_q <= (side11_q.func == SFU_LOG2) ? s11_value_q[MAG_W-1] : s11_result_sign_q;
+    end
+  end
+
+  // STAGE 13: NORMALIZE
   // The exponent is finished in the next stage, so the shift count is not also subtracted here.
   localparam int signed PACK_BIAS = MAG_W - 1 + BIAS;
 
   logic [LZC_W-1:0] mag_zeros;
   logic [MAG_W-1:0] mag_shifted;
 
-  assign mag_zeros   = lead_zeros64(s11_magnitude_q);
-  assign mag_shifted = s11_magnitude_q << mag_zeros;
+  assign mag_zeros   = lead_zeros64(s12_magnitude_q);
+  assign mag_shifted = s12_magnitude_q << mag_zeros;
 
-  side_t side12_q;
-  logic [SIG_W-1:0] s12_sig_q;
-  logic s12_sticky_q;
-  logic s12_zero_q;
-  sexp_t s12_exp_base_q;  // biased exponent before the shift count
-  logic [LZC_W-1:0] s12_zeros_q;
-  logic s12_sign_q;
+  side_t side13_q;
+  logic [SIG_W-1:0] s13_sig_q;
+  logic s13_sticky_q;
+  logic s13_zero_q;
+  sexp_t s13_exp_base_q;  // biased exponent before the shift count
+  logic [LZC_W-1:0] s13_zeros_q;
+  logic s13_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      side12_q <= side11_q;
-      s12_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
-      s12_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
-      s12_zero_q <= s11_magnitude_q == '0;
-      s12_exp_base_q <= s11_result_exp_q + sexp_t'(PACK_BIAS);
-      s12_zeros_q <= mag_zeros;
-      s12_sign_q <= s11_result_sign_q;
+      side13_q <= side12_q;
+      s13_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
+      s13_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
+      s13_zero_q <= s12_magnitude_q == '0;
+      s13_exp_base_q <= s12_result_exp_q + sexp_t'(PACK_BIAS);
+      s13_zeros_q <= mag_zeros;
+      s13_sign_q <= s12_result_sign_q;
     end
   end
 
-  // STAGE 13: DENORMALIZE, ROUNDING DECISION
+  // STAGE 14: DENORMALIZE, ROUNDING DECISION
   // The same steps as the package's round_pack for round to nearest even, split over two
   // stages. The approximate functions raise no flags, so none are formed.
   localparam int unsigned FIELD_W = EXP_W + 2;
@@ -577,55 +606,55 @@ module sct_sfu_approx
   logic up;
 
   always_comb begin
-    biased = s12_exp_base_q - sexp_t'({1'b0, s12_zeros_q});
+    biased = s13_exp_base_q - sexp_t'({1'b0, s13_zeros_q});
     denorm = SEXP_W'(sexp_t'(1) - biased);
-    shifted = s12_sig_q;
+    shifted = s13_sig_q;
     lost = '0;
     exp_field = biased[FIELD_W-1:0];
     if (biased < sexp_t'(1)) begin
       exp_field = '0;
       if (denorm >= SEXP_W'(SIG_W)) begin
         shifted = '0;
-        lost = s12_sig_q;
+        lost = s13_sig_q;
       end else begin
-        shifted = s12_sig_q >> denorm;
-        lost = s12_sig_q << (SEXP_W'(SIG_W) - denorm);
+        shifted = s13_sig_q >> denorm;
+        lost = s13_sig_q << (SEXP_W'(SIG_W) - denorm);
       end
     end
-    sticky = s12_sticky_q || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
-    up = round_up(RM_RNE, s12_sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+    sticky = s13_sticky_q || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
+    up = round_up(RM_RNE, s13_sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the special result is still needed here.
-  side_t side13_q;
+  side_t side14_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FIELD_W+FRAC_W-1:0] s13_unrounded_q;
-  logic s13_up_q;
-  logic s13_zero_q;
-  logic s13_sign_q;
+  logic [FIELD_W+FRAC_W-1:0] s14_unrounded_q;
+  logic s14_up_q;
+  logic s14_zero_q;
+  logic s14_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      side13_q <= side12_q;
-      s13_unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
-      s13_up_q <= up;
-      s13_zero_q <= s12_zero_q;
-      s13_sign_q <= s12_sign_q;
+      side14_q <= side13_q;
+      s14_unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
+      s14_up_q <= up;
+      s14_zero_q <= s13_zero_q;
+      s14_sign_q <= s13_sign_q;
     end
   end
 
-  // STAGE 14: ROUND AND PACK
+  // STAGE 15: ROUND AND PACK
   logic [FIELD_W+FRAC_W-1:0] rounded;
   word_t final_result;
 
   always_comb begin
-    rounded = s13_unrounded_q + (FIELD_W + FRAC_W)'(s13_up_q);
-    if (side13_q.special_valid) final_result = side13_q.special;
-    else if (s13_zero_q) final_result = {s13_sign_q, 31'd0};
+    rounded = s14_unrounded_q + (FIELD_W + FRAC_W)'(s14_up_q);
+    if (side14_q.special_valid) final_result = side14_q.special;
+    else if (s14_zero_q) final_result = {s14_sign_q, 31'd0};
     else if (rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX))
-      final_result = overflow_value(RM_RNE, s13_sign_q);
-    else final_result = {s13_sign_q, rounded[EXP_W+FRAC_W-1:0]};
+      final_result = overflow_value(RM_RNE, s14_sign_q);
+    else final_result = {s14_sign_q, rounded[EXP_W+FRAC_W-1:0]};
   end
 
   always_ff @(posedge clk_i) begin

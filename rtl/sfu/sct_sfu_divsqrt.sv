@@ -27,10 +27,11 @@ module sct_sfu_divsqrt
 
   typedef logic signed [SEXP_W-1:0] sexp_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STATE_IDLE,
     STATE_NORM,
     STATE_ITER,
+    STATE_ROUND,
     STATE_DONE
   } state_e;
 
@@ -196,8 +197,9 @@ module sct_sfu_divsqrt
         end
         STATE_ITER: begin
           count_q <= count_q - 1'b1;
-          if (count_q == '0) state_q <= STATE_DONE;
+          if (count_q == '0) state_q <= STATE_ROUND;
         end
+        STATE_ROUND: state_q <= STATE_DONE;
         STATE_DONE: if (ack_i) state_q <= STATE_IDLE;
         default: state_q <= STATE_IDLE;
       endcase
@@ -237,14 +239,79 @@ module sct_sfu_divsqrt
   end
 
   // ROUNDING
-  logic [36:0] packed_result;
+  // The steps of the package's round_pack, split at the rounding decision. The shift and the
+  // decision are registered in the round state, and the increment and the overflow check
+  // follow in the done state.
+  localparam int unsigned FIELD_W = EXP_W + 2;
 
-  assign packed_result = round_pack(
-      sign_q, exp_q, {root_q, (SIG_W - ROOT_W)'(0)}, rem_q != '0, rm_q
-  );
+  logic [SIG_W-1:0] sig;
+  logic sig_sticky;
+  sexp_t biased;
+  logic [SEXP_W-1:0] denorm;
+  logic [SIG_W-1:0] shifted;
+  logic [SIG_W-1:0] lost;
+  logic [FIELD_W-1:0] exp_field;
+  logic sticky;
+  logic carry_to_normal;
+
+  always_comb begin
+    sig = {root_q, (SIG_W - ROOT_W)'(0)};
+    sig_sticky = rem_q != '0;
+    biased = exp_q + sexp_t'(BIAS);
+    denorm = SEXP_W'(sexp_t'(1) - biased);
+    shifted = sig;
+    lost = '0;
+    exp_field = biased[FIELD_W-1:0];
+    if (biased < sexp_t'(1)) begin
+      exp_field = '0;
+      if (denorm >= SEXP_W'(SIG_W)) begin
+        shifted = '0;
+        lost = sig;
+      end else begin
+        shifted = sig >> denorm;
+        lost = sig << (SEXP_W'(SIG_W) - denorm);
+      end
+    end
+    sticky = sig_sticky || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
+    carry_to_normal = (biased == '0) && (&sig[SIG_W-1:SIG_LSB]) && round_up(
+        rm_q, sign_q, sig[SIG_LSB], sig[SIG_LSB-1], sig_sticky || (sig[SIG_LSB-2:0] != '0));
+  end
+
+  logic [FIELD_W+FRAC_W-1:0] unrounded_q;
+  logic up_q;
+  logic inexact_q;
+  logic tiny_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == STATE_ROUND) begin
+      unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
+      up_q <= round_up(rm_q, sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+      inexact_q <= shifted[SIG_LSB-1] || sticky;
+      tiny_q <= (biased < sexp_t'(1)) && !carry_to_normal;
+    end
+  end
+
+  logic [FIELD_W+FRAC_W-1:0] rounded;
+  logic overflow;
+  logic [4:0] round_flags;
+
+  always_comb begin
+    rounded = unrounded_q + (FIELD_W + FRAC_W)'(up_q);
+    overflow = rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX);
+    round_flags = '0;
+    round_flags[FLAG_NX] = inexact_q || overflow;
+    round_flags[FLAG_OF] = overflow;
+    round_flags[FLAG_UF] = !overflow && inexact_q && tiny_q;
+    if (special_valid_q) begin
+      result_o = special_q;
+      flags_o  = special_flags_q;
+    end else begin
+      result_o = overflow ? overflow_value(rm_q, sign_q) : {sign_q, rounded[EXP_W+FRAC_W-1:0]};
+      flags_o  = round_flags;
+    end
+  end
+
   assign idle_o = state_q == STATE_IDLE;
   assign done_o = state_q == STATE_DONE;
-  assign result_o = special_valid_q ? special_q : packed_result[31:0];
-  assign flags_o = special_valid_q ? special_flags_q : packed_result[36:32];
 
 endmodule
