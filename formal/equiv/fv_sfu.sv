@@ -41,13 +41,22 @@ module fv_sfu
   sct_pipe_if pipe ();
   sct_wb_if wb ();
   sct_perf_part_if perf ();
+  logic empty_mask;
+  lane_mask_t pipe_mask;
+
+  // INPUT CONSTRAINT
+  // An instruction never reaches the SFU with an empty lane mask. The equivalence check takes
+  // no assumptions, so an empty mask on beat 0 is replaced by lane 0 alone, which leaves every
+  // input that the pipe contract allows and no other.
+  assign empty_mask   = pipe_valid_i && !pipe_beat_i && pipe_mask_i == '0;
+  assign pipe_mask    = empty_mask ? lane_mask_t'(1) : pipe_mask_i;
 
   assign pipe.valid   = pipe_valid_i;
   assign pipe.beat    = pipe_beat_i;
   assign pipe.warp    = pipe_warp_i;
   assign pipe.uop     = pipe_uop_i;
   assign pipe.pc      = pipe_pc_i;
-  assign pipe.mask    = pipe_mask_i;
+  assign pipe.mask    = pipe_mask;
   assign pipe.replay  = pipe_replay_i;
   assign pipe.fcsr    = pipe_fcsr_i;
   assign pipe.a       = pipe_a_i;

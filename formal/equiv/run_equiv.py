@@ -29,9 +29,9 @@ def main():
         rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
     row = rows[args.mutant]
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    index = locate(lines, int(row["line"]), row["old"])
+    index, error = locate(lines, int(row["line"]), row["old"])
     if index is None:
-        sys.exit(f"{args.mutant}: {row['file']} no longer holds the drawn line")
+        sys.exit(f"{args.mutant}: {row['file']}: {error}")
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
 
     build = pathlib.Path(args.build).resolve()

@@ -15,6 +15,24 @@ prep -top fv_sfu
 memory
 flatten
 
+# The constrained lane mask must not become a cut point, or the partitions behind it would
+# see every mask again. The first group is only read when beat 0 is accepted, so it is compared
+# through the group register rather than on its own, and the accept strobe stays tied to the
+# valid and beat inputs that the constraint looks at.
+[match fv_sfu]
+gold-nomatch u_sfu.first_group
+gate-nomatch u_sfu.first_group
+gold-nomatch u_sfu.accept
+gate-nomatch u_sfu.accept
+gold-nomatch empty_mask
+gate-nomatch empty_mask
+gold-nomatch pipe_mask
+gate-nomatch pipe_mask
+gold-nomatch pipe.mask
+gate-nomatch pipe.mask
+gold-nomatch u_sfu.pipe.mask
+gate-nomatch u_sfu.pipe.mask
+
 [strategy sat]
 use sat
 depth 5
