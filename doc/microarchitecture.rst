@@ -217,7 +217,7 @@ LSU and L1D (``sct_dmem_if``)
   ``fence_valid`` and ``fence_ready`` and end with ``fence_done``.
 - A FENCE, or the fence of an acquire atomic, waits for every write and atomic accepted before
   it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
-  open when it invalidates are marked stale: they do not install and take no merges.
+  open when it invalidates are marked stale (see below).
 - Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
   MSHR refusals are woken per freed pending-request entry and per miss-queue dequeue. Bank and
   port refusals are never raised: the LSU stalls instead while its load table, line tags,
@@ -228,6 +228,65 @@ LSU and L1D (``sct_dmem_if``)
 - Misalignment wins over the shared range check, and a lane has one cause. Load, store and
   atomic faults are reported once per instruction with every faulting lane.
 - The L1D fill buffer is a 4 x 32 x 256 RAM (four 64 x 256 macros).
+
+Stale MSHRs
+~~~~~~~~~~~
+
+The invalidation that ends a fence marks stale every MSHR that is busy at the start of its
+cycle. An MSHR allocated in that cycle, by a new miss or by the miss-queue head, stays fresh,
+because its AR leaves in a later cycle and reads the L2 after the fence. A stale MSHR:
+
+- still sends its AR, behind the same write and atomic holds as before;
+- answers the requests that merged into it before the invalidation, and frees and wakes
+  waiters as any other MSHR;
+- installs nothing and takes no further merges;
+- keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
+  frees;
+- is waited for by a fence that starts while it is open.
+
+A load miss to a line that has only a stale MSHR takes a second MSHR, or joins the miss queue
+when every MSHR is busy or the queue is not empty. A line has at most one fresh MSHR or queued
+miss, and at most one stale MSHR besides it, because the fence that could mark the fresh MSHR
+stale first waits for the stale one to free.
+
+The two MSHRs of such a line have different ARIDs, and the AXI slave may serve reads of
+different IDs in any order. A fresh MSHR therefore holds its AR while a stale MSHR of its line
+has not received its last R beat. Without this hold, a thread whose first load of a word waits
+on the stale MSHR and whose second load hits the fresh MSHR's line could receive another core's
+newer value first and the older value second.
+
+The hold is taken from the line compare that the allocation already makes, so the MSHR lookup
+gains no search:
+
+- A miss that takes an MSHR at once records the index of the stale MSHR of its line that still
+  lacks data. A miss that joins the queue records it in its queue entry, and the queue head
+  passes it to its MSHR.
+- A record is dropped in the cycle after its stale MSHR has every beat, which is before that
+  MSHR can free, so an index that is freed and allocated again is never waited on.
+- A stale MSHR never carries the hold, because the fence that marked it waited for every older
+  stale MSHR to free. A held AR therefore waits only for ARs that are held for writes and
+  atomics, which complete without the read channel, and no cycle of holds can form.
+
+Without a stale MSHR no record is made, so the hold costs nothing in normal operation.
+
+Every AR hold of a data-cache refill is in this table. An instruction refill has none, and a
+presented AR stays on the channel until taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold
+     - Set at
+     - Released when
+   * - Writes (``hold_wr_q``)
+     - allocation, if an unanswered write is to the line
+     - every write accepted before the allocation is answered
+   * - Atomics (``hold_at_q``)
+     - allocation, if an unanswered atomic is to the line
+     - every atomic accepted before the allocation is answered
+   * - Stale MSHR (``hold_stale_q``)
+     - allocation, if a stale MSHR of the line lacks data
+     - that MSHR has its last R beat
 
 Writeback and retire classes
 ----------------------------
