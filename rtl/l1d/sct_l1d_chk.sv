@@ -29,6 +29,7 @@ module sct_l1d_chk
     input logic                  r_valid,
     input logic                  r_ready,
     input logic [  AXI_ID_W-1:0] r_id,
+    input logic                  r_last,
     input logic [           1:0] r_resp,
 
     // ATOMIC PORT
@@ -58,6 +59,9 @@ module sct_l1d_chk
     input logic                     prt_full,
     input logic                     mq_full,
     input logic                     mshr_merge,
+    input logic [        MSHRS-1:0] mshr_stale,
+    input logic [        MSHRS-1:0] hold_stale,
+    input logic [       LINE_W-1:0] mshr_line     [MSHRS],
 
     // WRITE TRACKER AND ATOMIC QUEUE
     input logic wt_alloc,
@@ -113,6 +117,36 @@ module sct_l1d_chk
   assert property (wt_alloc |-> !wt_full);
   a_aq_room :
   assert property (aq_alloc |-> !aq_full);
+
+  // REFILLS BEHIND STALE MSHRS
+  // An MSHR lacks data from its allocation to its last R beat. No read of a line may leave
+  // while another MSHR of that line is stale and lacks data.
+  logic [MSHRS-1:0] unfilled_q;
+  logic [MSHRS-1:0] behind_stale;
+  logic             data_ar;
+  logic             data_r_last;
+
+  assign data_ar = ar_valid && ar_ready && (ar_id < AXI_ID_REFILL_BASE);
+  assign data_r_last = r_valid && r_ready && r_last && (r_id < AXI_ID_REFILL_BASE);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unfilled_q <= '0;
+    end else begin
+      if (data_r_last) unfilled_q[r_id[$clog2(MSHRS)-1:0]] <= 1'b0;
+      if (mshr_alloc) unfilled_q[mshr_alloc_idx] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      behind_stale[m] = mshr_busy[m] && mshr_stale[m] && unfilled_q[m] && (m != int'(ar_id)) &&
+          (mshr_line[m] == ar_addr[AXI_ADDR_W-1:LINE_OFF_W]);
+    end
+  end
+
+  a_ar_behind_stale :
+  assert property (data_ar |-> behind_stale == '0);
 
   // EVERY LOAD LINE ANSWERED ONCE
   logic [2**DMEM_TAG_W-1:0] open_q;
@@ -173,6 +207,8 @@ module sct_l1d_chk
   cover property (b_beat && (b_resp == AXI_RESP_DECERR));
   c_fence_behind_misses :
   cover property (fence_start && (mshr_busy != '0));
+  c_ar_held_behind_stale :
+  cover property ((hold_stale & mshr_busy) != '0);
 
 endmodule
 
@@ -198,6 +234,7 @@ bind sct_l1d sct_l1d_chk u_chk (
     .r_valid       (axi.r_valid),
     .r_ready       (axi.r_ready),
     .r_id          (axi.r_id),
+    .r_last        (axi.r_last),
     .r_resp        (axi.r_resp),
     .atom_req_valid(atom.req_valid),
     .atom_req_ready(atom.req_ready),
@@ -221,6 +258,9 @@ bind sct_l1d sct_l1d_chk u_chk (
     .prt_full      (u_miss.prt_full),
     .mq_full       (u_miss.mq_full),
     .mshr_merge    (u_miss.new_merge),
+    .mshr_stale    (u_miss.stale_q),
+    .hold_stale    (u_miss.hold_stale_q),
+    .mshr_line     (u_miss.mline_q),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),
     .aq_alloc      (aq_alloc),

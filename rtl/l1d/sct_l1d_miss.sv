@@ -84,6 +84,8 @@ module sct_l1d_miss
   logic        [      BEATS-1:0] err_q        [      MSHRS];
   logic        [ BEAT_IDX_W-1:0] beat_q       [      MSHRS];
   logic        [      MSHRS-1:0] fence_wait_q;
+  logic        [      MSHRS-1:0] hold_stale_q;
+  mshr_idx_t                     stale_pred_q [      MSHRS];
 
   // PENDING-REQUEST TABLE
   logic        [PRT_ENTRIES-1:0] prt_valid_q;
@@ -96,6 +98,8 @@ module sct_l1d_miss
   prt_idx_t                      mq_prt_q     [ MQ_ENTRIES];
   logic        [ MQ_ENTRIES-1:0] mq_valid_q;
   logic        [ MQ_ENTRIES-1:0] mq_fence_q;
+  logic        [ MQ_ENTRIES-1:0] mq_hold_q;
+  mshr_idx_t                     mq_pred_q    [ MQ_ENTRIES];
   mq_idx_t                       mq_head_q;
   mq_idx_t                       mq_tail_q;
   logic        [         MQ_W:0] mq_count_q;
@@ -110,6 +114,9 @@ module sct_l1d_miss
   mshr_idx_t                     merge_idx;
   logic                          prt_full;
   prt_idx_t                      prt_free_idx;
+  logic        [      MSHRS-1:0] stale_nodata;
+  logic                          stale_hit;
+  mshr_idx_t                     stale_idx;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -140,6 +147,20 @@ module sct_l1d_miss
     end
   end
 
+  // STALE MSHR OF THE REQUEST LINE
+  // A line has at most one stale MSHR, because the fence that marks an MSHR stale waits for the
+  // older stale MSHRs to free, so the matches need no priority.
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) begin
+      stale_nodata[m] = stale_q[m] && ((state_q[m] == MSHR_WAIT) || (state_q[m] == MSHR_READ));
+    end
+    stale_hit = |(mshr_match & stale_nodata);
+    stale_idx = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr_match[m] && stale_nodata[m]) stale_idx = mshr_idx_t'(m);
+    end
+  end
+
   logic mq_empty;
   logic mq_full;
   logic mq_pop;
@@ -148,6 +169,8 @@ module sct_l1d_miss
   logic new_queue;
   logic alloc;
   line_addr_t alloc_line;
+  logic alloc_hold_stale;
+  mshr_idx_t alloc_stale_idx;
 
   assign mq_empty = (mq_count_q == '0);
   assign mq_full = (mq_count_q == (MQ_W + 1)'(MQ_ENTRIES));
@@ -163,6 +186,9 @@ module sct_l1d_miss
   assign alloc = mq_pop || new_alloc;
   assign alloc_line = mq_pop ? mq_line_q[mq_head_q] : req_line_i;
   assign hold_line_o = alloc_line;
+  assign alloc_hold_stale = mq_pop ? (mq_hold_q[mq_head_q] && stale_nodata[mq_pred_q[mq_head_q]]) :
+      stale_hit;
+  assign alloc_stale_idx = mq_pop ? mq_pred_q[mq_head_q] : stale_idx;
   assign mq_popped_o = mq_pop;
 
   // READ ADDRESS
@@ -179,7 +205,7 @@ module sct_l1d_miss
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
-      ar_cand[m] = (state_q[m] == MSHR_WAIT) && !hold_wr_q[m] && !hold_at_q[m];
+      ar_cand[m] = (state_q[m] == MSHR_WAIT) && !hold_wr_q[m] && !hold_at_q[m] && !hold_stale_q[m];
     end
     ar_pick = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
@@ -404,11 +430,13 @@ module sct_l1d_miss
       stale_q      <= '0;
       hold_wr_q    <= '0;
       hold_at_q    <= '0;
+      hold_stale_q <= '0;
       fence_wait_q <= '0;
     end else begin
       for (int m = 0; m < MSHRS; m++) begin
         if (hold_wr_q[m] && (wr_done_count_i == wr_target_q[m])) hold_wr_q[m] <= 1'b0;
         if (hold_at_q[m] && (at_done_count_i == at_target_q[m])) hold_at_q[m] <= 1'b0;
+        if (!stale_nodata[stale_pred_q[m]]) hold_stale_q[m] <= 1'b0;
         if (fence_stale_i && mshr_busy[m]) stale_q[m] <= 1'b1;
         if (fence_start_i && mshr_busy[m]) fence_wait_q[m] <= 1'b1;
       end
@@ -425,6 +453,7 @@ module sct_l1d_miss
         stale_q[free_idx]      <= 1'b0;
         hold_wr_q[free_idx]    <= wr_hit_i;
         hold_at_q[free_idx]    <= at_hit_i;
+        hold_stale_q[free_idx] <= alloc_hold_stale;
         fence_wait_q[free_idx] <= fence_start_i || (mq_pop && mq_fence_q[mq_head_q]);
       end
     end
@@ -432,11 +461,12 @@ module sct_l1d_miss
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      mline_q[free_idx]     <= alloc_line;
-      wr_target_q[free_idx] <= wr_alloc_count_i;
-      at_target_q[free_idx] <= at_alloc_count_i;
-      err_q[free_idx]       <= '0;
-      beat_q[free_idx]      <= '0;
+      mline_q[free_idx]      <= alloc_line;
+      wr_target_q[free_idx]  <= wr_alloc_count_i;
+      at_target_q[free_idx]  <= at_alloc_count_i;
+      err_q[free_idx]        <= '0;
+      beat_q[free_idx]       <= '0;
+      stale_pred_q[free_idx] <= alloc_stale_idx;
     end
     if (r_data_beat) begin
       err_q[r_mshr][r_beat] <= err_q[r_mshr][r_beat] | r_err_q;
@@ -474,11 +504,15 @@ module sct_l1d_miss
     if (!rst_ni) begin
       mq_valid_q <= '0;
       mq_fence_q <= '0;
+      mq_hold_q  <= '0;
       mq_head_q  <= '0;
       mq_tail_q  <= '0;
       mq_count_q <= '0;
     end else begin
       if (fence_start_i) mq_fence_q <= mq_valid_q;
+      for (int q = 0; q < MQ_ENTRIES; q++) begin
+        if (!stale_nodata[mq_pred_q[q]]) mq_hold_q[q] <= 1'b0;
+      end
       if (mq_pop) begin
         mq_valid_q[mq_head_q] <= 1'b0;
         mq_fence_q[mq_head_q] <= 1'b0;
@@ -487,6 +521,7 @@ module sct_l1d_miss
       if (new_queue) begin
         mq_valid_q[mq_tail_q] <= 1'b1;
         mq_fence_q[mq_tail_q] <= 1'b0;
+        mq_hold_q[mq_tail_q]  <= stale_hit;
         mq_tail_q             <= mq_tail_q + mq_idx_t'(1);
       end
       mq_count_q <= mq_count_q + (MQ_W + 1)'(new_queue) - (MQ_W + 1)'(mq_pop);
@@ -497,6 +532,7 @@ module sct_l1d_miss
     if (new_queue) begin
       mq_line_q[mq_tail_q] <= req_line_i;
       mq_prt_q[mq_tail_q]  <= prt_free_idx;
+      mq_pred_q[mq_tail_q] <= stale_idx;
     end
   end
 
