@@ -62,6 +62,7 @@ module sct_l1d_chk
     input logic [        MSHRS-1:0] mshr_stale,
     input logic [        MSHRS-1:0] hold_stale,
     input logic [       LINE_W-1:0] mshr_line     [MSHRS],
+    input logic                     mq_held,
 
     // WRITE TRACKER AND ATOMIC QUEUE
     input logic wt_alloc,
@@ -148,6 +149,23 @@ module sct_l1d_chk
   a_ar_behind_stale :
   assert property (data_ar |-> behind_stale == '0);
 
+  // The L1D keeps one stale MSHR per held AR, which needs at most one stale MSHR per line.
+  logic two_stale;
+
+  always_comb begin
+    two_stale = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      for (int n = m + 1; n < MSHRS; n++) begin
+        if (mshr_busy[m] && mshr_stale[m] && mshr_busy[n] && mshr_stale[n] &&
+            (mshr_line[m] == mshr_line[n]))
+          two_stale = 1'b1;
+      end
+    end
+  end
+
+  a_one_stale_per_line :
+  assert property (!two_stale);
+
   // EVERY LOAD LINE ANSWERED ONCE
   logic [2**DMEM_TAG_W-1:0] open_q;
   logic                     load_take;
@@ -209,6 +227,8 @@ module sct_l1d_chk
   cover property (fence_start && (mshr_busy != '0));
   c_ar_held_behind_stale :
   cover property ((hold_stale & mshr_busy) != '0);
+  c_queued_behind_stale :
+  cover property (mq_held);
 
 endmodule
 
@@ -261,6 +281,7 @@ bind sct_l1d sct_l1d_chk u_chk (
     .mshr_stale    (u_miss.stale_q),
     .hold_stale    (u_miss.hold_stale_q),
     .mshr_line     (u_miss.mline_q),
+    .mq_held       (|(u_miss.mq_valid_q & u_miss.mq_hold_q)),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),
     .aq_alloc      (aq_alloc),
