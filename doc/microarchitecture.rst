@@ -232,9 +232,16 @@ LSU and L1D (``sct_dmem_if``)
 Stale MSHRs
 ~~~~~~~~~~~
 
+The L1D has 32 MSHRs in both builds, a miss queue of 8 entries and 64 pending requests. It
+takes a fence only while no fence is running, so the next fence starts in the cycle after the
+previous one's invalidation at the earliest.
+
 The invalidation that ends a fence marks stale every MSHR that is busy at the start of its
 cycle. An MSHR allocated in that cycle, by a new miss or by the miss-queue head, stays fresh,
-because its AR leaves in a later cycle and reads the L2 after the fence. A stale MSHR:
+because its AR leaves in a later cycle and reads the L2 after the fence. A request decided in
+that cycle sees the stale bits as the previous cycle left them, so a load miss may still merge
+into an MSHR that is being marked, and is answered by it. The fencing warp has no request in
+flight, so none of its loads is merged there. A stale MSHR:
 
 - still sends its AR, behind the same write and atomic holds as before;
 - answers the requests that merged into it before the invalidation, and frees and wakes
@@ -242,32 +249,43 @@ because its AR leaves in a later cycle and reads the L2 after the fence. A stale
 - installs nothing and takes no further merges;
 - keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
   frees;
-- is waited for by a fence that starts while it is open.
+- counts among the MSHRs that a later fence waits for.
 
 A load miss to a line that has only a stale MSHR takes a second MSHR, or joins the miss queue
 when every MSHR is busy or the queue is not empty. A line has at most one fresh MSHR or queued
 miss, and at most one stale MSHR besides it, because the fence that could mark the fresh MSHR
-stale first waits for the stale one to free.
+stale starts after the stale one was marked and waits for it to free.
 
 The two MSHRs of such a line have different ARIDs, and the AXI slave may serve reads of
 different IDs in any order. A fresh MSHR therefore holds its AR while a stale MSHR of its line
-has not received its last R beat. Without this hold, a thread whose first load of a word waits
-on the stale MSHR and whose second load hits the fresh MSHR's line could receive another core's
-newer value first and the older value second.
+lacks data. An MSHR lacks data from its allocation until its last R beat is written into the
+fill RAM, whatever the response of that beat, so an errored read ends the hold as a good one
+does. Without this hold, a thread whose first load of a word waits on the stale MSHR and whose
+second load hits the fresh MSHR's line could receive another core's newer value first and the
+older value second.
 
 The hold is taken from the line compare that the allocation already makes, so the MSHR lookup
 gains no search:
 
-- A miss that takes an MSHR at once records the index of the stale MSHR of its line that still
-  lacks data. A miss that joins the queue records it in its queue entry, and the queue head
-  passes it to its MSHR.
-- A record is dropped in the cycle after its stale MSHR has every beat, which is before that
-  MSHR can free, so an index that is freed and allocated again is never waited on.
+- A miss that takes an MSHR at once records the index of the stale MSHR of its line that lacks
+  data. A miss that joins the queue records it in its queue entry.
+- In every cycle, each MSHR and each queue entry that holds a record checks whether the
+  recorded MSHR still lacks data, and drops the record if not. The queue head passes its record
+  to its MSHR only if it passes the same check in that cycle. A record written in the cycle of
+  the last beat is therefore dropped in the next cycle.
+- An MSHR frees two cycles after it stops lacking data at the earliest, so its index is never
+  allocated again before every record of it has been dropped.
+- The fresh MSHR may present its AR three cycles after the stale MSHR's last beat on the R
+  channel at the earliest.
 - A stale MSHR never carries the hold, because the fence that marked it waited for every older
   stale MSHR to free. A held AR therefore waits only for ARs that are held for writes and
-  atomics, which complete without the read channel, and no cycle of holds can form.
+  atomics. An accepted write or atomic waits for no MSHR and no fence, so no cycle of holds can
+  form.
 
-Without a stale MSHR no record is made, so the hold costs nothing in normal operation.
+Any MSHR whose holds are clear may present its AR, the lowest index first, and data and
+instruction refills take turns when both wait. A held MSHR is no candidate, so it delays
+neither other MSHRs nor instruction refills. Without a stale MSHR no record is made, so the
+hold costs nothing in normal operation.
 
 Every AR hold of a data-cache refill is in this table. An instruction refill has none, and a
 presented AR stays on the channel until taken.
@@ -286,7 +304,7 @@ presented AR stays on the channel until taken.
      - every atomic accepted before the allocation is answered
    * - Stale MSHR (``hold_stale_q``)
      - allocation, if a stale MSHR of the line lacks data
-     - that MSHR has its last R beat
+     - that MSHR no longer lacks data
 
 Writeback and retire classes
 ----------------------------
