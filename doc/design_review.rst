@@ -197,6 +197,66 @@ not exist yet says so.
      - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
        check) in every run; top-level tests ``mshr_misalign`` (refusal before the abort) and
        ``abort_misalign`` (abort before the refusal, see below).
+   * - DR-24
+     - A miss to line L joins the queue with a record of stale MSHR 4. MSHR 4 takes its last
+       beat and frees before the entry reaches the head. If a record were dropped only on the
+       last-beat event and only in the MSHRs, the head would carry record 4 into its MSHR, whose
+       AR would wait for a beat that never comes. A record written in the cycle of the last
+       beat would be kept the same way.
+     - high
+     - Every MSHR and queue entry with a record checks in each cycle whether the recorded MSHR
+       still lacks data, and the head passes its record only if it passes that check. The L1D
+       notes (Stale MSHRs) now say so.
+     - L1D unit testbench: ``c_queued_behind_stale`` hit in 630 cycles and
+       ``c_ar_held_behind_stale`` in 3,415, with no watchdog stop.
+   * - DR-25
+     - The stale MSHR of L reads with SLVERR on its last beat and stays busy while it answers
+       with errors. A miss to L in that time finds it stale and without good data. If that set a
+       record and only a last beat dropped it, the fresh MSHR's AR would never leave.
+     - high
+     - An MSHR lacks data until its last beat is written, whatever the response, and the notes
+       say so. The MSHR state changes on the last beat without looking at the response.
+     - L1D unit testbench (read errors injected by address, random fences). No test aims at an
+       errored stale read with a held MSHR behind it.
+   * - DR-26
+     - In the cycle of an invalidation, a miss to L whose fresh MSHR is being marked stale. If it
+       were kept from merging while its record was taken from the registered stale bits, it would
+       allocate an MSHR with no record, read and install before the stale MSHR's read, and bring
+       back trace M.
+     - high
+     - A request in the invalidation cycle sees the stale bits as the previous cycle left them,
+       for the merge and for the record alike, so it merges and is answered by the stale MSHR.
+       The notes now say so.
+     - Pipeline model (cover of a line request in the cycle of an invalidation, with the data
+       properties). No top-level test aims at that cycle.
+   * - DR-27
+     - If a second fence were taken while the first waits, an MSHR allocated between them could
+       be marked by both, and a line could have two stale MSHRs. A third miss would record only
+       one of them and could read before the other.
+     - high
+     - The L1D takes a fence only while none is running, as the notes now say, so a line has at
+       most one stale MSHR.
+     - Assertions ``a_fence_one`` and ``a_one_stale_per_line`` of the L1D checker in every run;
+       the invariant of one stale MSHR per line in both protocol models.
+   * - DR-28
+     - A copy kernel keeps every MSHR busy while another warp's FENCE completes. If ARs left in
+       allocation order, an MSHR held behind a stale one would stop every later read and the
+       instruction refills for a round trip.
+     - low
+     - Any MSHR whose holds are clear presents its AR, the lowest index first, and data and
+       instruction refills take turns. A held MSHR is no candidate. The notes now say so.
+     - Not measured. The copy kernels, which have no fence, keep their figures (78.3% Small,
+       87.9% Large).
+   * - DR-29
+     - The stale-MSHR notes left out the miss-queue depth, the MSHR count of the Small build, the
+       earliest cycle of the fresh AR, the gap between the end of the hold and the free, and
+       the rule that an accepted write or atomic waits for no MSHR or fence, on which the
+       deadlock argument rests. They also repeat that a fence waits for open MSHRs.
+     - low
+     - All are now stated. The repeat is kept, because it says that a stale MSHR is among the
+       MSHRs that a fence waits for.
+     - Top-level test ``stale_reorder``, whose trace shows the fresh AR three cycles after the
+       stale MSHR's last beat on both builds.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. The LSU sends one line request a cycle, so

@@ -14,9 +14,11 @@ below with its fix and the test that should reproduce it. The models were then b
 line with the L1D and LSU RTL, rule by rule, as the comparison below records. Last, the stale
 MSHRs of the L1D were added to both models, and with them the FENCE rule that the L1D gives
 (loads after a fence see the L2 as it was when the fence completed). Both models pass with
-them at their default sizes. With two MSHRs the message model finds that a stale MSHR can
-answer a load with a newer value than a later load of the same thread to the same word gets
-from a fresh refill of the line (trace M). This is not fixed.
+them at their default sizes. With two MSHRs the message model then found that a stale MSHR
+could answer a load with a newer value than a later load of the same thread to the same word
+got from a fresh refill of the line (trace M). The L1D now holds a fresh MSHR's AR while a
+stale MSHR of its line lacks data, both models have that rule, and the two-MSHR
+configurations pass.
 
 Message model
 -------------
@@ -49,7 +51,9 @@ requests that merged into it before and frees as any other, but it installs noth
 no merges. A later load miss to its line therefore takes a second MSHR or, with every MSHR
 busy, joins the miss queue. A store or atomic to a line with a stale MSHR is refused for order,
 and a later fence waits for a stale MSHR as for any other. Pending requests record the MSHR
-they wait on, so that the fill of a stale MSHR answers only its own requests.
+they wait on, so that the fill of a stale MSHR answers only its own requests. An MSHR sends
+its AR only while no other MSHR of its line is stale. A stale MSHR frees at its last beat in
+this model, so the hold ends when the stale MSHR has its data, as in the L1D.
 
 The AXI read channel has one outstanding read per MSHR ID. The L2 reads the line when it
 takes the AR, and the R data of different IDs return in any order. Writes use one ID, so the
@@ -68,7 +72,8 @@ every table as it stood at the start of the cycle:
 - an R last beat frees its MSHR, installs the line and moves the MSHR's pending requests into
   the fill buffer, which answers them in the next cycle;
 - a B or atomic response frees its entry and lowers the AR hold count of the MSHR of its line;
-- an MSHR whose hold count is zero sends its AR (at the earliest the cycle after allocation);
+- an MSHR whose hold count is zero and whose line has no other stale MSHR sends its AR (at
+  the earliest the cycle after allocation);
 - the miss-queue head takes a free MSHR;
 - the running fence completes and invalidates every line once every MSHR, queued miss, write
   and atomic that it marked at its start has gone in an earlier cycle, or else the queue head
@@ -110,7 +115,8 @@ outstanding).
 - Stale data: at each invalidation the checker marks the open MSHRs whose read data are older
   than the L2 (the line was written between the L2's read and the invalidation). No marked MSHR
   is fresh, and none installs its line, so data read before an invalidation reach only the
-  requests accepted before it.
+  requests accepted before it. No line has two stale MSHRs, which lets the L1D record a single
+  stale MSHR for each held AR.
 - Atomics seen by other warps: a load accepted after an atomic's response has arrived
   returns that atomic's result or a later value (the row of the interface specification's
   table for an atomic and a load miss of other warps).
@@ -129,8 +135,9 @@ refused behind a queued miss of its line (in the pipeline, in the cycle that mis
 merge in the cycle its MSHR frees, a miss in the cycle a write to its line is answered, a store
 refused in the cycle its MSHR frees, a line request and an install in the cycle of an
 invalidation, an MSHR open at an invalidation, a stale MSHR answering a request, a stale MSHR
-whose data are older than the invalidation, and a load miss beside a stale MSHR of its line
-(queued at one MSHR, a second MSHR at two).
+whose data are older than the invalidation, a load miss beside a stale MSHR of its line
+(queued at one MSHR, a second MSHR at two) and an AR held behind a stale MSHR of its line (hit
+trivially at one MSHR).
 
 Sizes and results
 -----------------
@@ -154,21 +161,21 @@ default configuration is the one in the files, and ``make model`` runs the two d
      - 1, 1, 3
      - 2 per warp
      - 1,575,440
-     - 118 s
+     - 51 s
      - 164 MB
    * - Message, two MSHRs
      - 3
      - 2, 1, 3
      - 2 per warp
-     - 917,629 (fails)
-     - 36 s
-     - 94 MB
+     - 1,746,637
+     - 91 s
+     - 176 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
      - 932,866
-     - 89 s
+     - 56 s
      - 86 MB
    * - Pipeline, three lines
      - 3
@@ -181,14 +188,18 @@ default configuration is the one in the files, and ``make model`` runs the two d
      - 3
      - 2, 1, 4
      - 2 per warp
-     - 2,130,343
-     - 220 s
+     - 2,129,312
+     - 184 s
      - 205 MB
 
-All pass, with every cover hit, except the message model with two MSHRs, which stops on
-trace M after the states shown. The figures are for the models with stale MSHRs. The times
-were measured with two checker threads on an 8-thread machine shared with other jobs (load
-average 13 to 22), so they vary between runs.
+All pass, with every cover hit. The figures are for the models with stale MSHRs and the hold
+of a fresh MSHR's AR behind a stale one, except the three-line pipeline row, which was
+measured before the hold was added and was not run again. At one MSHR the hold never applies,
+so the default runs explore the same states as before it. Without the hold
+(``HOLD_AR_FOR_STALE: false``) the message model with two MSHRs stops on trace M after
+1,491,712 states (69 s with one checker thread). The times were measured with two checker
+threads on an 8-thread machine shared with other jobs (load average 11 to 22), so they vary
+between runs.
 The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
 so the default was cut to two lines and the three-line runs are made by hand. The two-MSHR
 configurations set ``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``,
@@ -204,8 +215,10 @@ Each run was made with these commands, from the repository root:
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
 The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs.
-It took 2 min 53 s in all (65 s and 44 s of checking, the rest compiling). The verifier exits
-with 0 when it finds no error and every cover is hit.
+It took 3 min 6 s in all (69 s and 63 s of checking, the rest compiling). For the other
+configurations the constants were changed with ``sed`` in a copy of the model in the build
+folder, which was then checked with the same commands. The verifier exits with 0 when it finds
+no error and every cover is hit.
 
 The earlier models, with one fence per warp and the other rules that the comparison below
 replaced, also passed a deep message configuration with two lines, two pending requests and
@@ -260,6 +273,9 @@ of the same fault.
    * - A refusal arriving with a free of its resource is woken
      - Pipeline
      - Deadlock (trace J)
+   * - An AR waits while a stale MSHR of its line lacks data
+     - Message, two MSHRs
+     - A load returns a value newer than a later load of its thread (trace M)
 
 Three switches no longer fail when turned off at the default size, and are kept because the
 RTL has all three rules:
@@ -299,9 +315,11 @@ of other warps holds as written.
   waiters as any other. It installs nothing and takes no merges, so a load miss to its line
   allocates a second MSHR or joins the miss queue, and the ownership rule holds over fresh
   MSHRs only. A store or atomic to its line is refused for order, and a fence that starts
-  while it is open waits for it. At two MSHRs or more this rule breaks the order of one
-  thread's loads to one word (trace M), and the L1D needs a further rule, for example that a
-  fresh MSHR of a line holds its AR until every stale MSHR of the line has its data.
+  while it is open waits for it. At two MSHRs or more this rule alone breaks the order of one
+  thread's loads to one word (trace M), so a fresh MSHR holds its AR while a stale MSHR of its
+  line has not received its last beat. A line has at most one stale MSHR, because the fence
+  that could mark a second one stale first waits for the older one to free, so a stale MSHR
+  never waits for another and the hold adds no cycle of waits.
 - An aq atomic instruction queues its fence when the response of its last lane arrives, and
   retires only after the invalidation, so the warp's later loads wait for it.
 - An atomic of a warp may issue while the warp has an aq atomic in flight. The fences of both
@@ -353,7 +371,8 @@ fence queue, atomic slots and refusal path of the LSU (``sct_lsu``, ``sct_lsu_re
 being changed at the same time, so the LSU rows describe it as it stood before that change.
 Where the two differed, the model was changed to the RTL and run again, and both models pass
 with the RTL's rules. No rule of the RTL made a model fail, so no fault was found. The stale
-MSHRs, compared later, make the message model with two MSHRs fail (trace M).
+MSHRs, compared later, made the message model with two MSHRs fail (trace M), and the hold of
+a fresh MSHR's AR behind a stale one was then added to the RTL and to both models.
 
 .. list-table::
    :header-rows: 1
@@ -430,9 +449,19 @@ MSHRs, compared later, make the message model with two MSHRs fail (trace M).
        out, ``line_busy_o`` does not; ``fe_install_q`` is low for a stale MSHR and in the cycle
        of ``fence_stale_i``; ``fence_wait_q`` is set on every busy MSHR at ``fence_start_i``;
        ``ans_match`` answers the requests linked to the MSHR whether stale or not
-     - Added. The microarchitecture notes say only that stale MSHRs install nothing and take no
-       merges, so the other rules were read from this RTL. Both models pass with them at the
-       default sizes. The message model with two MSHRs fails (trace M).
+     - Added. The microarchitecture notes then said only that stale MSHRs install nothing and
+       take no merges, so the other rules were read from this RTL. They are now in the notes
+       (Stale MSHRs). The message model with two MSHRs failed (trace M).
+   * - An AR waits while a stale MSHR of its line lacks data (``HOLD_AR_FOR_STALE``)
+     - ``sct_l1d_miss``: ``hold_stale_q`` and ``stale_pred_q`` are set at ``alloc`` from
+       ``stale_hit`` and ``stale_idx`` (the stale MSHR of the request line in ``MSHR_WAIT`` or
+       ``MSHR_READ``), or from ``mq_hold_q`` and ``mq_pred_q`` of the queue head, which were
+       taken the same way when the miss was queued. Both clear in the cycle after
+       ``stale_nodata`` of the recorded MSHR falls. ``ar_cand`` leaves out held MSHRs
+     - Added to both models for trace M. The models test at the AR whether any other MSHR of
+       the line is stale, where the RTL records it at allocation. The two agree, because a
+       stale MSHR frees at its last beat in the models and no other MSHR of the line can turn
+       stale while a fresh one waits.
 
 The RTL also has stalls that the models leave out, because they only delay a request and free
 themselves: a store waiting for room in the write data buffer (``wt_room``), a hit waiting
@@ -639,10 +668,15 @@ M. With two MSHRs, a stale MSHR answers a load with a newer value than a later l
    7. The L2 reads L for MSHR 1, and its fill answers warp 0's first load with the new value.
 
    Warp 0's loads of one word return the new value and then the old one, which breaks the rule
-   that a thread sees its accesses to one address in program order. The default
-   configurations cannot reach this, because at one MSHR the second miss waits in the miss
-   queue until the stale MSHR has freed. The AXI slave may serve reads of different IDs in
-   any order, so the L1D cannot rely on the order of its ARs. Not fixed.
+   that a thread sees its accesses to one address in program order. The one-MSHR
+   configurations cannot reach this, because there the second miss waits in the miss queue
+   until the stale MSHR has freed. The AXI slave may serve reads of different IDs in any
+   order, so the L1D cannot rely on the order of its ARs.
+
+   Fixed: MSHR 0's AR now waits at step 4 until MSHR 1 has its last beat, so its read of L
+   comes after the L2's read for MSHR 1. Both models have the rule (``HOLD_AR_FOR_STALE``),
+   and the message model with two MSHRs passes with it and fails with trace M without it (see
+   the table of sizes and the removal runs).
 
    Test: a FENCE that waits for another warp's store, an atomic to L that holds the ARs of L's
    refills, a refill of L in the second MSHR that turns stale while held, and a second load of
@@ -653,8 +687,10 @@ M. With two MSHRs, a stale MSHR answers a load with a newer value than a later l
    because each load alone may return either value.
 
    Top-level test ``stale_reorder`` (read latency 100, write latency 300, atomic latency
-   1200). It fails on both builds: the ARs leave in the order shown, and lane 5's flag is
-   set.
+   1200). Before the fix it failed on both builds: the ARs left in the order shown, and lane
+   5's flag was set. With the fix it passes on both. Its trace on the Small build shows the
+   stale MSHR's AR (ID 1) at cycle 1875, the harness's write at 1876, that MSHR's last beat at
+   1978 and the fresh MSHR's AR (ID 0) at 1981.
 
 What the models leave out
 -------------------------
@@ -674,6 +710,9 @@ What the models leave out
 - At one MSHR a load miss beside a stale MSHR of its line joins the miss queue, so two MSHRs of
   one line, one of them stale, are reached only in the two-MSHR runs, which ``make model``
   leaves out.
+- The models test at the AR whether a stale MSHR of the line is open. The L1D's record of
+  that MSHR, taken at allocation or in the queue entry and dropped when the MSHR has its data,
+  is not modelled, and neither are errored reads, which end the hold as good ones do.
 - At most four fences exist at once at these sizes, so the fence queue never fills, and the
   stall of a FENCE or an aq fence on a full queue is not reached.
 - The default pipeline configuration has two lines, against three in the message model, so

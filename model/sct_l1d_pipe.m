@@ -25,6 +25,7 @@ const
   ORDER_WAKES_ALL: true;       -- a free wakes every order waiter, not only the oldest
   FENCE_DONE_AFTER_FREE: true; -- a fence completes after the cycle its last MSHR frees
   STALE_ON_INVALIDATE: true;   -- MSHRs open at an invalidation install nothing, take no merges
+  HOLD_AR_FOR_STALE: true;     -- an AR waits while a stale MSHR of its line lacks data
 
 type
   warp_t: scalarset(WARPS);
@@ -780,7 +781,11 @@ begin
 
   -- AR
   for u: mshr_t do
-    if old_mshr[u].valid & !old_mshr[u].ar_sent & old_mshr[u].hold = 0 then
+    -- A stale MSHR frees at its last beat here, so an open one still lacks data.
+    if old_mshr[u].valid & !old_mshr[u].ar_sent & old_mshr[u].hold = 0
+       & !(HOLD_AR_FOR_STALE & exists x: mshr_t do
+             x != u & old_mshr[x].valid & old_mshr[x].stale & old_mshr[x].line = old_mshr[u].line
+           end) then
       assert !ar[u].valid & !r[u].valid "ARID reused while its read is outstanding";
       mshr[u].ar_sent := true;
       ar[u].valid := true;
@@ -1332,6 +1337,21 @@ invariant "no fresh MSHR holds data older than an invalidation"
 
 cover "stale MSHR with data older than its invalidation"
   exists x: mshr_t do mshr[x].valid & mshr[x].behind end;
+
+-- The fence that marks an MSHR stale has waited for the older stale MSHRs, so the L1D keeps
+-- one stale MSHR index per held AR.
+invariant "at most one stale MSHR per line"
+  forall x: mshr_t do forall y: mshr_t do
+    (x != y & mshr[x].valid & mshr[x].stale & mshr[y].valid & mshr[y].stale)
+    -> mshr[x].line != mshr[y].line
+  end end;
+
+cover "AR held behind a stale MSHR of its line"
+  MSHRS < 2
+  | exists x: mshr_t do exists y: mshr_t do
+      x != y & mshr[x].valid & !mshr[x].ar_sent & mshr[y].valid & mshr[y].stale
+      & mshr[y].line = mshr[x].line
+    end end;
 
 invariant "pending requests wait on the miss of their own line"
   forall p: prt_t do

@@ -24,6 +24,7 @@ const
   FENCE_WAITS_MISSES: true;     -- a fence waits for the misses present when it starts
   ORDER_WAKES_ALL: true;        -- a free wakes every order waiter, not only the oldest
   STALE_ON_INVALIDATE: true;    -- MSHRs open at an invalidation install nothing, take no merges
+  HOLD_AR_FOR_STALE: true;      -- an AR waits while a stale MSHR of its line lacks data
 
 type
   warp_t: scalarset(WARPS);
@@ -227,6 +228,14 @@ end;
 function line_has_fresh_mshr(l: line_t): boolean;
 begin
   return exists m: mshr_t do mshr[m].valid & !mshr[m].stale & mshr[m].line = l end;
+end;
+
+-- A stale MSHR frees at its last beat here, so an open one still lacks data.
+function behind_stale(m: mshr_t): boolean;
+begin
+  return exists n: mshr_t do
+    n != m & mshr[n].valid & mshr[n].stale & mshr[n].line = mshr[m].line
+  end;
 end;
 
 function line_queued(l: line_t): boolean;
@@ -788,6 +797,7 @@ ruleset m: mshr_t do
   -- A refill reads only after this core's writes and atomics to the line are answered.
   rule "AR leaves"
     mshr[m].valid & !mshr[m].ar_sent & !line_writes(mshr[m].line)
+    & !(HOLD_AR_FOR_STALE & behind_stale(m))
   ==>
   begin
     assert !ar[m].valid & !r[m].valid "ARID reused while its read is outstanding";
@@ -1110,3 +1120,15 @@ invariant "pending requests wait on the miss of their own line until filled"
 
 cover "stale MSHR with data older than its invalidation"
   exists m: mshr_t do mshr[m].valid & mshr[m].behind end;
+
+-- The fence that marks an MSHR stale has waited for the older stale MSHRs, so the L1D keeps
+-- one stale MSHR index per held AR.
+invariant "at most one stale MSHR per line"
+  forall m: mshr_t do forall n: mshr_t do
+    (m != n & mshr[m].valid & mshr[m].stale & mshr[n].valid & mshr[n].stale)
+    -> mshr[m].line != mshr[n].line
+  end end;
+
+cover "AR held behind a stale MSHR of its line"
+  MSHRS < 2
+  | exists m: mshr_t do mshr[m].valid & !mshr[m].ar_sent & behind_stale(m) end;
