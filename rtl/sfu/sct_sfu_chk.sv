@@ -58,6 +58,11 @@ module sct_sfu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) sfu_busy == (open || in_flight != 0))
   else $error("sfu_busy does not match the instructions held");
 
+  // INPUT CONTRACT
+  a_mask_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid && !pipe_beat |-> pipe_mask != '0)
+  else $error("SFU instruction with an empty lane mask");
+
   // INPUT CLASSES
   sfu_func_e                  func;
   logic                       fire;
