@@ -107,9 +107,13 @@ equiv:
 	done
 
 # PROTOCOL MODELS (outside CI)
+# The message model also runs with two MSHRs, the smallest size with a stale and a fresh MSHR
+# of one line.
 model:
 	@mkdir -p $(BUILD)/model
-	@for m in model/*.m; do \
+	@sed 's/^  MSHRS: 1;/  MSHRS: 2;/' model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_two_mshrs.m
+	@grep -q '^  MSHRS: 2;' $(BUILD)/model/sct_mem_msg_two_mshrs.m || { echo "model: MSHRS not found"; exit 1; }
+	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m; do \
 	  n=$$(basename $$m .m); \
 	  $(RUMUR) --deadlock-detection stuttering --pack-state off --threads $(JOBS) \
 	    --output $(BUILD)/model/$$n.c $$m || exit 1; \

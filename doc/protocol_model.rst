@@ -144,7 +144,8 @@ Sizes and results
 
 Every configuration has two warps of one thread, one word per line, a write tracker of one
 entry, one atomic in flight, a fence queue of four entries and one write by another core. The
-default configuration is the one in the files, and ``make model`` runs the two defaults.
+default configuration is the one in the files. ``make model`` runs the two defaults and the
+message model with two MSHRs.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +215,8 @@ Each run was made with these commands, from the repository root:
    cc -std=c11 -O2 -mcx16 -o build/model/sct_mem_msg build/model/sct_mem_msg.c -lpthread
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
-The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs.
+The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs
+and the two-MSHR run of the message model.
 It took 3 min 6 s in all (69 s and 63 s of checking, the rest compiling). For the other
 configurations the constants were changed with ``sed`` in a copy of the model in the build
 folder, which was then checked with the same commands. The verifier exits with 0 when it finds
@@ -708,8 +710,8 @@ What the models leave out
   by others is not reported.
 - The stalls that only delay a request are not modelled (see the comparison above).
 - At one MSHR a load miss beside a stale MSHR of its line joins the miss queue, so two MSHRs of
-  one line, one of them stale, are reached only in the two-MSHR runs, which ``make model``
-  leaves out.
+  one line, one of them stale, are reached only in the two-MSHR runs. ``make model`` runs the
+  message model at two MSHRs and leaves out the pipeline model's two-MSHR run.
 - The models test at the AR whether a stale MSHR of the line is open. The L1D's record of
   that MSHR, taken at allocation or in the queue entry and dropped when the MSHR has its data,
   is not modelled, and neither are errored reads, which end the hold as good ones do.
