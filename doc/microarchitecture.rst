@@ -192,13 +192,39 @@ Memory instructions (``sct_lsu_evt_if``)
 - ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
   refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
 - A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
-- Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
-  with the lanes that did not trap written back.
+- Trapping lanes are reported by the LSU on its trap port in the cycle its last writeback is
+  granted, so every LSU trap is reported when its instruction retires. The instruction retires
+  once, with the lanes that did not trap written back, and gives one report: the lanes of its
+  first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
+  neither written back nor reported.
 - A lane that fails the misalignment or shared range check is done at its first pass through the
-  address stage. It is in that pass's fault report, never among a refusal's lanes, and it counts
-  as accepted for ``accept_valid``. A replay carries only lanes that passed both checks, and its
-  addresses are unchanged because the write-after-read hold keeps rs1, so a transfer with
-  ``replay`` set never fails a check.
+  address stage. It never reaches memory, is never among a refusal's lanes, and counts as
+  accepted for ``accept_valid``. The other lanes of the instruction go on to memory as usual. A
+  replay carries only lanes that passed both checks, and its addresses are unchanged because the
+  write-after-read hold keeps rs1, so a transfer with ``replay`` set never fails a check.
+- The failed lanes of the first pass wait for the retirement in the table that retires the
+  instruction:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Instruction
+       - Where the failed lanes wait
+     * - Global load
+       - its load table entry, in the error mask, with a flag that marks them as misaligned so
+         that the mask takes no access fault
+     * - Global atomic
+       - its atomic slot
+     * - Global store
+       - the warp's store error mask, with the same flag
+     * - Shared load, store or atomic
+       - a register beside shared memory, which holds one instruction at a time
+     * - No lane left to access
+       - the retirement that the check stage sends itself
+
+- The store error mask is kept per warp and follows the warp's write responses in order. A store
+  with misaligned lanes therefore waits in the check stage, before its first line, until its warp
+  has no write burst outstanding. This holds the LSU only for an instruction that traps.
 
 LSU and L1D (``sct_dmem_if``)
 -----------------------------
@@ -226,7 +252,8 @@ LSU and L1D (``sct_dmem_if``)
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
   launched again.
 - Misalignment wins over the shared range check, and a lane has one cause. Load, store and
-  atomic faults are reported once per instruction with every faulting lane.
+  atomic faults are reported once per instruction with every faulting lane, unless the
+  instruction has misaligned lanes, which then make up its report.
 - The L1D fill buffer is a 4 x 32 x 256 RAM (four 64 x 256 macros).
 
 Writeback and retire classes
