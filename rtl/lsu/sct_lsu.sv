@@ -104,6 +104,7 @@ module sct_lsu
   logic [PART_W-1:0] smem_wb_part;
   lsu_wb_t smem_wb;
   logic smem_wb_gnt;
+  logic [NUM_WARPS-1:0] store_busy;
 
   // CHECK STAGE
   logic c_valid_q;
@@ -154,18 +155,21 @@ module sct_lsu
   logic       [4:0] lead;
   line_addr_t       lead_line;
   lane_mask_t       line_lanes;
-  logic             traps_clear;
+  logic             store_hold;
+  logic             store_mis;
   logic             lt_free;
   dmem_tag_t        lt_idx;
   logic             smem_free;
   logic             smem_start;
   logic             fq_room;
   logic             fq_push;
-  logic             c_trap_req;
-  logic             c_trap_gnt;
   lsu_trap_t        c_trap;
 
-  assign traps_clear = (c_mis_q == '0) && (c_range_q == '0);
+  // The warp's store error mask takes a store's misaligned lanes only once the warp's older
+  // bursts have their responses, because it follows the responses of one store at a time.
+  assign store_hold = (c_class_q == OP_GSTORE) && (c_mis_q != '0) && (c_rem_q != '0) &&
+      store_busy[c_inst_q.warp];
+  assign store_mis = q_load && (c_class_q == OP_GSTORE) && (c_mis_q != '0) && (c_rem_q != '0);
 
   always_comb begin
     lead = '0;
@@ -185,7 +189,7 @@ module sct_lsu
     move_lanes  = '0;
     smem_start  = 1'b0;
     fq_push     = 1'b0;
-    if (c_valid_q && traps_clear && q_free) begin
+    if (c_valid_q && !store_hold && q_free) begin
       if (c_rem_q != '0) begin
         if ((c_class_q != OP_GLOAD) || lt_free) begin
           q_load     = 1'b1;
@@ -231,15 +235,14 @@ module sct_lsu
         c_valid_q <= 1'b0;
         c_rem_q   <= '0;
         c_local_q <= 1'b0;
-      end else begin
-        if (q_load) begin
-          c_rem_q <= c_rem_q & ~move_lanes;
-          if (c_rem_q == '0) c_local_q <= 1'b0;
-        end
-        if (c_trap_gnt) begin
-          if (c_mis_q != '0) c_mis_q <= '0;
-          else c_range_q <= '0;
-        end
+        c_mis_q   <= '0;
+        c_range_q <= '0;
+      end else if (q_load) begin
+        // The failed lanes go with the first move, to a store table, shared memory or a retirement.
+        c_rem_q   <= c_rem_q & ~move_lanes;
+        c_mis_q   <= '0;
+        c_range_q <= '0;
+        if (c_rem_q == '0) c_local_q <= 1'b0;
       end
     end
   end
@@ -292,13 +295,20 @@ module sct_lsu
     if (slot_alloc) open_slot_q[addr_inst_q.warp] <= slot_idx;
   end
 
-  // The C stage reports its own traps before anything of the instruction can retire.
-  assign c_trap_req = c_valid_q && !traps_clear;
+  // FAILED LANES
+  // Misaligned lanes make up the report when there are any, and the range lanes are then dropped.
   assign c_trap.warp = c_inst_q.warp;
   assign c_trap.pc = c_inst_q.pc;
   assign c_trap.mask = (c_mis_q != '0) ? c_mis_q : c_range_q;
   assign c_trap.cause = (c_mis_q == '0) ? CAUSE_SHARED_RANGE :
       (c_inst_q.mem.kind == MEM_LOAD) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+
+  // Shared memory takes one instruction at a time, so one register keeps its failed lanes.
+  lsu_trap_t smem_trap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (smem_start) smem_trap_q <= c_trap;
+  end
 
   // STORE LINE IMAGE
   logic [ LINE_BITS-1:0] store_data;
@@ -356,6 +366,7 @@ module sct_lsu
   word_t                       q_adata_q;
   logic       [     LIT_W-1:0] q_lit_q;
   logic       [   ASLOT_W-1:0] q_slot_q;
+  cause_e                      q_cause_q;
   logic                        q_retire_gnt;
   logic                        q_adv;
   logic                        q_line_req;
@@ -391,7 +402,9 @@ module sct_lsu
       endcase
       q_inst_q  <= c_inst_q;
       q_line_q  <= lead_line;
-      q_lanes_q <= move_lanes;
+      // A retirement carries the failed lanes instead.
+      q_lanes_q <= (q_load_kind == Q_RETIRE) ? c_trap.mask : move_lanes;
+      q_cause_q <= c_trap.cause;
       q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
       q_wdata_q <= store_data;
       q_wstrb_q <= store_strb;
@@ -494,7 +507,8 @@ module sct_lsu
 
   assign chk_line_split = q_load && !q_final && (q_load_kind == Q_LINE) &&
       ((c_class_q == OP_GLOAD) || (c_class_q == OP_GSTORE));
-  assign chk_mis_trap = c_trap_gnt && (c_mis_q != '0);
+  assign chk_mis_trap = trap.valid &&
+      ((trap.cause == CAUSE_LOAD_MISALIGNED) || (trap.cause == CAUSE_STORE_MISALIGNED));
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_view
     assign chk_refuse_valid[p] = evt[p].refuse_valid;
@@ -516,6 +530,7 @@ module sct_lsu
       .alloc_inst_i  (addr_inst_q),
       .alloc_gen_i   (gen_q[addr_inst_q.warp]),
       .alloc_addr_i  (addr_q),
+      .alloc_mis_i   (addr_mis),
       .lit_free_o    (lit_free),
       .lit_idx_o     (lit_idx),
       .lt_free_o     (lt_free),
@@ -546,6 +561,7 @@ module sct_lsu
       .alloc_i(slot_alloc),
       .alloc_inst_i(addr_inst_q),
       .alloc_gen_i(gen_q[addr_inst_q.warp]),
+      .alloc_mis_i(addr_mis),
       .slot_free_o(slot_free),
       .slot_idx_o(slot_idx),
       .lane_done_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_ATOMIC)),
@@ -586,15 +602,20 @@ module sct_lsu
   );
 
   // Q_RETIRE writeback of an instruction whose lanes all trapped
-  lsu_wb_t retire_wb;
+  lsu_wb_t   retire_wb;
+  lsu_trap_t retire_trap;
 
   always_comb begin
-    retire_wb        = '0;
-    retire_wb.warp   = q_inst_q.lwarp;
-    retire_wb.rd     = q_inst_q.rd;
-    retire_wb.rd_we  = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
-    retire_wb.last   = 1'b1;
-    retire_wb.rclass = mem_class(q_inst_q.mem.kind);
+    retire_wb         = '0;
+    retire_wb.warp    = q_inst_q.lwarp;
+    retire_wb.rd      = q_inst_q.rd;
+    retire_wb.rd_we   = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
+    retire_wb.last    = 1'b1;
+    retire_wb.rclass  = mem_class(q_inst_q.mem.kind);
+    retire_trap.warp  = q_inst_q.warp;
+    retire_trap.mask  = q_lanes_q;
+    retire_trap.pc    = q_inst_q.pc;
+    retire_trap.cause = q_cause_q;
   end
 
   sct_lsu_retire #(
@@ -608,6 +629,10 @@ module sct_lsu
       .store_take_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_STORE)),
       .store_take_warp_i(q_inst_q.warp),
       .drop_store_i(drop_store),
+      .store_mis_i(store_mis),
+      .store_mis_warp_i(c_inst_q.warp),
+      .store_mis_lanes_i(c_mis_q),
+      .store_busy_o(store_busy),
       .fq_room_o(fq_room),
       .fq_push_i(fq_push),
       .fq_inst_i(c_inst_q),
@@ -616,9 +641,6 @@ module sct_lsu
       .atom_fence_gnt_o(atom_fence_gnt),
       .atom_fence_done_o(atom_fence_done),
       .atom_fence_done_slot_o(atom_fence_done_slot),
-      .c_trap_req_i(c_trap_req),
-      .c_trap_i(c_trap),
-      .c_trap_gnt_o(c_trap_gnt),
       .load_valid_i(load_wb_valid),
       .load_part_i(load_wb_part),
       .load_wb_i(load_wb),
@@ -632,10 +654,12 @@ module sct_lsu
       .smem_valid_i(smem_wb_valid),
       .smem_part_i(smem_wb_part),
       .smem_wb_i(smem_wb),
+      .smem_trap_i(smem_trap_q),
       .smem_gnt_o(smem_wb_gnt),
       .local_valid_i(q_valid_q && (q_kind_q == Q_RETIRE)),
       .local_part_i(q_inst_q.part),
       .local_wb_i(retire_wb),
+      .local_trap_i(retire_trap),
       .local_gnt_o(q_retire_gnt),
       .dmem(dmem),
       .wb(wb),

@@ -12,14 +12,15 @@ module sct_lsu_atom
     input gen_t gen_i [NUM_WARPS],
 
     // INSTRUCTION ENTRY
-    input  logic                   alloc_i,
+    input  logic                    alloc_i,
     // The slot keeps only the fields a writeback needs.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lsu_inst_t              alloc_inst_i,
+    input  lsu_inst_t               alloc_inst_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gen_t                   alloc_gen_i,
-    output logic                   slot_free_o,
-    output logic      [SLOT_W-1:0] slot_idx_o,
+    input  gen_t                    alloc_gen_i,
+    input  lane_mask_t              alloc_mis_i,   // misaligned lanes of the first pass
+    output logic                    slot_free_o,
+    output logic       [SLOT_W-1:0] slot_idx_o,
 
     // LANE ACCEPTED BY THE L1D
     input logic              lane_done_i,
@@ -66,6 +67,7 @@ module sct_lsu_atom
   lane_mask_t              expect_q                                      [SLOTS];
   lane_mask_t              done_q                                        [SLOTS];
   lane_mask_t              err_q                                         [SLOTS];
+  lane_mask_t              mis_q                                         [SLOTS];
   warp_data_t              data_q                                        [SLOTS];
   warp_id_t                warp_q                                        [SLOTS];
   lwarp_id_t               lwarp_q                                       [SLOTS];
@@ -110,19 +112,25 @@ module sct_lsu_atom
   assign wb_part_o   = part_q[wb_slot];
 
   always_comb begin
-    wb_o            = '0;
-    wb_o.warp       = lwarp_q[wb_slot];
-    wb_o.rd         = rd_q[wb_slot];
-    wb_o.rd_we      = rd_we_q[wb_slot];
-    wb_o.mask       = expect_q[wb_slot] & ~err_q[wb_slot];
-    wb_o.whole      = 1'b1;
-    wb_o.data       = data_q[wb_slot];
-    wb_o.last       = 1'b1;
-    wb_o.rclass     = RETIRE_ATOMIC;
-    wb_trap_o.warp  = warp_q[wb_slot];
-    wb_trap_o.mask  = err_q[wb_slot];
-    wb_trap_o.pc    = pc_q[wb_slot];
-    wb_trap_o.cause = CAUSE_ATOMIC_FAULT;
+    wb_o           = '0;
+    wb_o.warp      = lwarp_q[wb_slot];
+    wb_o.rd        = rd_q[wb_slot];
+    wb_o.rd_we     = rd_we_q[wb_slot];
+    wb_o.mask      = expect_q[wb_slot] & ~err_q[wb_slot];
+    wb_o.whole     = 1'b1;
+    wb_o.data      = data_q[wb_slot];
+    wb_o.last      = 1'b1;
+    wb_o.rclass    = RETIRE_ATOMIC;
+    wb_trap_o.warp = warp_q[wb_slot];
+    wb_trap_o.pc   = pc_q[wb_slot];
+    // Misaligned lanes come first and leave the atomic faults unreported.
+    if (mis_q[wb_slot] != '0) begin
+      wb_trap_o.mask  = mis_q[wb_slot];
+      wb_trap_o.cause = CAUSE_STORE_MISALIGNED;
+    end else begin
+      wb_trap_o.mask  = err_q[wb_slot];
+      wb_trap_o.cause = CAUSE_ATOMIC_FAULT;
+    end
   end
 
   logic [SLOT_W-1:0] at_slot;
@@ -156,6 +164,7 @@ module sct_lsu_atom
       expect_q[slot_idx_o] <= '0;
       done_q[slot_idx_o]   <= '0;
       err_q[slot_idx_o]    <= '0;
+      mis_q[slot_idx_o]    <= alloc_mis_i;
       warp_q[slot_idx_o]   <= alloc_inst_i.warp;
       lwarp_q[slot_idx_o]  <= alloc_inst_i.lwarp;
       part_q[slot_idx_o]   <= alloc_inst_i.part;

@@ -19,6 +19,7 @@ module sct_lsu_load
     /* verilator lint_on UNUSEDSIGNAL */
     input  gen_t                   alloc_gen_i,
     input  warp_data_t             alloc_addr_i,
+    input  lane_mask_t             alloc_mis_i,   // misaligned lanes of the first pass
     output logic                   lit_free_o,
     output logic       [LIT_W-1:0] lit_idx_o,
 
@@ -69,6 +70,8 @@ module sct_lsu_load
   word_t                    lit_pc_q                          [ENTRIES];
   logic       [        5:0] lit_pend_q                        [ENTRIES];
   lane_mask_t               lit_err_q                         [ENTRIES];
+  // A set lit_mis_q marks lit_err_q as holding the misaligned lanes of the first pass.
+  logic       [ENTRIES-1:0] lit_mis_q;
   logic       [ENTRIES-1:0] lit_stale;
 
   always_comb begin
@@ -216,7 +219,8 @@ module sct_lsu_load
   assign line_acc = line_done_i && !line_refused_i;
   assign r1_stale = lit_stale[r1_lit_q];
   assign r1_final = !r1_stale && lit_acc_q[r1_lit_q] && (lit_pend_q[r1_lit_q] == 6'd1);
-  assign r1_err_all = lit_err_q[r1_lit_q] | lane_err;
+  // Misaligned lanes come first, so an entry that has them takes no access fault.
+  assign r1_err_all = lit_err_q[r1_lit_q] | (lit_mis_q[r1_lit_q] ? '0 : lane_err);
   assign r1_needs_wb = !r1_stale && ((lane_good != '0) || r1_final);
   assign r1_adv = r1_valid_q && (!r1_needs_wb || wb_gnt_i);
 
@@ -255,7 +259,7 @@ module sct_lsu_load
     wb_trap_o.warp  = lit_warp_q[out_idx];
     wb_trap_o.mask  = r1_valid_q ? (r1_final ? r1_err_all : '0) : lit_err_q[out_idx];
     wb_trap_o.pc    = lit_pc_q[out_idx];
-    wb_trap_o.cause = CAUSE_LOAD_FAULT;
+    wb_trap_o.cause = lit_mis_q[out_idx] ? CAUSE_LOAD_MISALIGNED : CAUSE_LOAD_FAULT;
   end
 
   // TABLE STATE
@@ -301,7 +305,8 @@ module sct_lsu_load
       lit_size_q[lit_idx_o]  <= alloc_inst_i.mem.size;
       lit_sign_q[lit_idx_o]  <= alloc_inst_i.mem.sign_ext;
       lit_pc_q[lit_idx_o]    <= alloc_inst_i.pc;
-      lit_err_q[lit_idx_o]   <= '0;
+      lit_err_q[lit_idx_o]   <= alloc_mis_i;
+      lit_mis_q[lit_idx_o]   <= alloc_mis_i != '0;
     end
     if (r1_adv) lit_err_q[r1_lit_q] <= r1_err_all;
     if (lt_take_i) begin

@@ -14,10 +14,14 @@ module sct_lsu_retire
     input logic init_valid_i,
     input warp_id_t init_warp_i,
 
-    // STORES OF DROPPED INSTRUCTIONS
-    input logic                     store_take_i,       // a store line is accepted by the L1D
-    input warp_id_t                 store_take_warp_i,
-    input logic     [NUM_WARPS-1:0] drop_store_i,
+    // STORES
+    input  logic                       store_take_i,       // a store line is accepted by the L1D
+    input  warp_id_t                   store_take_warp_i,
+    input  logic       [NUM_WARPS-1:0] drop_store_i,
+    input  logic                       store_mis_i,        // misaligned lanes of a store
+    input  warp_id_t                   store_mis_warp_i,
+    input  lane_mask_t                 store_mis_lanes_i,
+    output logic       [NUM_WARPS-1:0] store_busy_o,       // write bursts outstanding
 
     // FENCE QUEUE
     output logic                    fq_room_o,
@@ -28,11 +32,6 @@ module sct_lsu_retire
     output logic                    atom_fence_gnt_o,
     output logic                    atom_fence_done_o,
     output logic      [ASLOT_W-1:0] atom_fence_done_slot_o,
-
-    // TRAP OF THE CHECK STAGE
-    input  logic      c_trap_req_i,
-    input  lsu_trap_t c_trap_i,
-    output logic      c_trap_gnt_o,
 
     // WRITEBACK SOURCES
     input  logic                   load_valid_i,
@@ -48,10 +47,12 @@ module sct_lsu_retire
     input  logic                   smem_valid_i,
     input  logic      [PART_W-1:0] smem_part_i,
     input  lsu_wb_t                smem_wb_i,
+    input  lsu_trap_t              smem_trap_i,
     output logic                   smem_gnt_o,
     input  logic                   local_valid_i,
     input  logic      [PART_W-1:0] local_part_i,
     input  lsu_wb_t                local_wb_i,
+    input  lsu_trap_t              local_trap_i,
     output logic                   local_gnt_o,
 
     sct_dmem_if.lsu dmem,
@@ -138,16 +139,20 @@ module sct_lsu_retire
   end
 
   // STORE COMPLETIONS
-  lane_mask_t store_err_q    [NUM_WARPS];
-  logic       store_stale;
-  lane_mask_t store_err_all;
-  logic       store_wb_valid;
-  lsu_wb_t    store_wb;
-  lsu_trap_t  store_trap;
-  logic       store_gnt;
+  // A set store_mis_q means store_err_q holds the misaligned lanes of the warp's next store to
+  // retire, which then takes no access fault.
+  lane_mask_t                 store_err_q    [NUM_WARPS];
+  logic       [NUM_WARPS-1:0] store_mis_q;
+  logic                       store_stale;
+  lane_mask_t                 store_err_all;
+  logic                       store_wb_valid;
+  lsu_wb_t                    store_wb;
+  lsu_trap_t                  store_trap;
+  logic                       store_gnt;
 
   assign store_stale = dmem.st_gen != gen_i[dmem.st_warp];
-  assign store_err_all = store_err_q[dmem.st_warp] | (dmem.st_err ? dmem.st_lanes : '0);
+  assign store_err_all = store_err_q[dmem.st_warp] |
+      ((dmem.st_err && !store_mis_q[dmem.st_warp]) ? dmem.st_lanes : '0);
   assign store_wb_valid = dmem.st_valid && !store_stale && dmem.st_last;
   assign dmem.st_ready = !store_wb_valid || store_gnt;
 
@@ -159,7 +164,7 @@ module sct_lsu_retire
     store_trap.warp  = dmem.st_warp;
     store_trap.mask  = store_err_all;
     store_trap.pc    = dmem.st_pc;
-    store_trap.cause = CAUSE_STORE_FAULT;
+    store_trap.cause = store_mis_q[dmem.st_warp] ? CAUSE_STORE_MISALIGNED : CAUSE_STORE_FAULT;
   end
 
   // DROPPED STORES
@@ -194,10 +199,14 @@ module sct_lsu_retire
     drop_trap.warp  = drop_warp;
     drop_trap.mask  = store_err_q[drop_warp];
     drop_trap.pc    = store_pc_q[drop_warp];
-    drop_trap.cause = CAUSE_STORE_FAULT;
+    drop_trap.cause = store_mis_q[drop_warp] ? CAUSE_STORE_MISALIGNED : CAUSE_STORE_FAULT;
   end
 
   assign drop_wb_valid = |drop_ready;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_busy
+    assign store_busy_o[w] = store_bursts_q[w] != '0;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -222,15 +231,29 @@ module sct_lsu_retire
     if (st_take) store_pc_q[dmem.st_warp] <= dmem.st_pc;
   end
 
+  // The check stage sends misaligned lanes only while the warp has no burst outstanding, so
+  // they never meet a completion of the same warp.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int w = 0; w < NUM_WARPS; w++) store_err_q[w] <= '0;
+      store_mis_q <= '0;
     end else begin
-      if (dmem.st_valid && dmem.st_ready && !store_stale) begin
+      if (st_take) begin
         store_err_q[dmem.st_warp] <= dmem.st_last ? '0 : store_err_all;
+        if (dmem.st_last) store_mis_q[dmem.st_warp] <= 1'b0;
       end
-      if (drop_wb_valid && drop_gnt) store_err_q[drop_warp] <= '0;
-      if (init_valid_i) store_err_q[init_warp_i] <= '0;
+      if (store_mis_i) begin
+        store_err_q[store_mis_warp_i] <= store_mis_lanes_i;
+        store_mis_q[store_mis_warp_i] <= 1'b1;
+      end
+      if (drop_wb_valid && drop_gnt) begin
+        store_err_q[drop_warp] <= '0;
+        store_mis_q[drop_warp] <= 1'b0;
+      end
+      if (init_valid_i) begin
+        store_err_q[init_warp_i] <= '0;
+        store_mis_q[init_warp_i] <= 1'b0;
+      end
     end
   end
 
@@ -256,8 +279,8 @@ module sct_lsu_retire
     src_valid[SRC_SMEM]       = smem_valid_i;
     src_part[SRC_SMEM]        = smem_part_i;
     src_wb[SRC_SMEM]          = smem_wb_i;
-    src_needs_trap[SRC_SMEM]  = 1'b0;
-    src_trap[SRC_SMEM]        = '0;
+    src_needs_trap[SRC_SMEM]  = smem_trap_i.mask != '0;
+    src_trap[SRC_SMEM]        = smem_trap_i;
     src_valid[SRC_STORE]      = store_wb_valid;
     src_part[SRC_STORE]       = part_of(dmem.st_warp);
     src_wb[SRC_STORE]         = store_wb;
@@ -271,8 +294,8 @@ module sct_lsu_retire
     src_valid[SRC_LOCAL]      = local_valid_i;
     src_part[SRC_LOCAL]       = local_part_i;
     src_wb[SRC_LOCAL]         = local_wb_i;
-    src_needs_trap[SRC_LOCAL] = 1'b0;
-    src_trap[SRC_LOCAL]       = '0;
+    src_needs_trap[SRC_LOCAL] = local_trap_i.mask != '0;
+    src_trap[SRC_LOCAL]       = local_trap_i;
     src_valid[SRC_DROP]       = drop_wb_valid;
     src_part[SRC_DROP]        = part_of(drop_warp);
     src_wb[SRC_DROP]          = drop_wb;
@@ -376,17 +399,16 @@ module sct_lsu_retire
   end
 
   // TRAP ARBITRATION
-  // The check stage goes first. A retiring source asks only once it holds its writeback grant.
+  // A source asks only once it holds its writeback grant, so a trap leaves with its retirement.
   lsu_trap_t trap_value;
   logic      trap_load;
   logic      trap_taken;
 
   always_comb begin
-    trap_want    = wb_gnt & src_needs_trap;
-    trap_gnt     = '0;
-    trap_taken   = c_trap_req_i;
-    c_trap_gnt_o = c_trap_req_i;
-    trap_value   = c_trap_i;
+    trap_want  = wb_gnt & src_needs_trap;
+    trap_gnt   = '0;
+    trap_taken = 1'b0;
+    trap_value = '0;
     for (int s = 0; s < SOURCES; s++) begin
       if (trap_want[s] && !trap_taken) begin
         trap_gnt[s] = 1'b1;
