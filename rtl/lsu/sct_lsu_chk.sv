@@ -47,6 +47,9 @@ module sct_lsu_chk
     input lane_mask_t addr_mis,
     input lane_mask_t addr_range,
 
+    // SHARED WRITEBACK
+    input logic smem_done,
+
     // COVERED EVENTS
     input logic             line_split,
     input logic             mis_trap,
@@ -82,6 +85,19 @@ module sct_lsu_chk
   // A replay carries only lanes that passed the address checks at the first pass.
   a_replay_no_fault :
   assert property (addr_valid && addr_replay |-> (addr_mis == '0) && (addr_range == '0));
+
+  // The failed lanes of one shared instruction wait beside shared memory, so the next one may
+  // start only when the previous one writes back.
+  logic smem_busy_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) smem_busy_q <= 1'b0;
+    else if (smem_start) smem_busy_q <= 1'b1;
+    else if (smem_done) smem_busy_q <= 1'b0;
+  end
+
+  a_smem_one_instruction :
+  assert property (smem_start |-> !smem_busy_q || smem_done);
 
   // EVENTS
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
@@ -191,6 +207,7 @@ bind sct_lsu sct_lsu_chk u_chk (
     .addr_replay  (addr_inst_q.replay),
     .addr_mis     (addr_mis),
     .addr_range   (addr_range),
+    .smem_done    (smem_wb_valid && smem_wb_gnt),
     .line_split   (chk_line_split),
     .mis_trap     (chk_mis_trap),
     .smem_start   (u_smem.start_i),
