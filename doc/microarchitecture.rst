@@ -192,8 +192,8 @@ Memory instructions (``sct_lsu_evt_if``)
 - ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
   refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
 - A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
-- Trapping lanes are reported by the LSU on its trap port in the cycle its last writeback is
-  granted, so every LSU trap is reported when its instruction retires. The instruction retires
+- Trapping lanes are reported by the LSU on its trap port in the cycle the instruction's last
+  writeback is granted, so every LSU trap is reported when its instruction retires. It retires
   once, with the lanes that did not trap written back, and gives one report: the lanes of its
   first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
   neither written back nor reported.
