@@ -87,7 +87,7 @@ def main():
     drawn = [("control", e) for e in shuf(control, half, args.seed)]
     drawn += [("data", e) for e in shuf(data, args.count - half, args.seed)]
 
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, entry in drawn:
         unit, file, line = entry.split("\t")
         old = pathlib.Path(file).read_text().splitlines()[int(line) - 1]
