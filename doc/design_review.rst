@@ -195,8 +195,8 @@ not exist yet says so.
      - A lane that fails the address checks is done at its first pass. It is reported once, is
        never in a refusal's lane mask, and counts as accepted.
      - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
-       check) in every run; top-level tests ``mshr_misalign`` (refusal before the abort) and
-       ``abort_misalign`` (abort before the refusal, see below).
+       check) in every run; top-level tests ``mshr_misalign`` and ``abort_misalign`` (refusal before the
+       abort; the abort-first order is not reached, see below).
    * - DR-24
      - Seven older warps spin on a lock word with a REMU in every iteration, and the youngest
        warp, which holds the lock, waits at issue on a DIV before the store that frees it. With
@@ -327,12 +327,6 @@ not exist yet says so.
        stale MSHR's last beat on both builds.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
-misses while the MSHRs and the miss queue are full. The LSU sends one line request a cycle, so
-lane 30's line is refused at least 30 cycles after the misaligned lane's fault report at the
-first pass. The run prints its retire trace, which shows the order on both builds: another warp
-of the CTA, issuing ALU instructions every few cycles, stops within 10 cycles of the split
-load's issue (the abort), while the 30 hit lanes are written back over the next 70 cycles. The
-load then retires without lane 30, no read of its line is made, and ``REPLAY_MSHR`` reads 2
-(the refusal of lane 30's line and one of a gather that filled the queue). No counter or trace
-shows the refusal's arrival at the scheduler itself, so that the refusal is dropped on arrival
-rather than after it waited is inferred from these times.
+misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
+when its instruction retires, the refused line is replayed before the abort, and the order with
+the abort first is not reached by any kernel. It is listed as a known issue.

@@ -2,11 +2,10 @@
 
 // Warp 0 first caches lines 0 to 30 of a block. After the barrier, warps 1 and 2 each gather 32
 // lines, which fills the MSHRs and the miss queue. Warp 0 then loads with lanes 0 to 29 in the
-// cached lines 0 to 29, lane 30 in line 31, which misses, and lane 31 misaligned. The misaligned
-// lane traps at the address check, while the 30 hits go to the L1D one line a cycle ahead of
-// line 31, so the CTA's abort reaches the scheduler before the refusal of line 31 does, and the
-// refusal is dropped on arrival. Warp 3 issues ALU instructions until the abort, so the retire
-// trace shows when it came. The report must carry warp 0's misaligned lane.
+// cached lines 0 to 29, lane 30 in line 31, which misses, and lane 31 misaligned. Line 31 is
+// refused for an MSHR and replayed, and the misaligned lane is reported when the load retires,
+// so the abort comes after the replay. Warp 3 issues ALU instructions until the abort, so the
+// retire trace shows when it came. The report must carry warp 0's misaligned lane.
   .section .text.kernel
   .globl kernel
 kernel:
