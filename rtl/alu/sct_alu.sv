@@ -17,12 +17,14 @@ module sct_alu
     sct_perf_part_if.alu perf
 );
 
+  localparam int unsigned CROSS_W = 34;  // signed 17 x 17 product
+
   // Partial products of one lane, with the 33-bit signed operands split at bit 16.
   typedef struct packed {
-    logic [31:0]        low;
-    logic signed [33:0] cross_a;
-    logic signed [33:0] cross_b;
-    logic signed [33:0] high;
+    logic [31:0]               low;
+    logic signed [CROSS_W-1:0] cross_a;
+    logic signed [CROSS_W-1:0] cross_b;
+    logic signed [CROSS_W-1:0] high;
   } partial_t;
 
   typedef partial_t [HALF_LANES-1:0] partial_half_t;
@@ -99,8 +101,12 @@ module sct_alu
   alu_half_t     r2_lanes;
 
   // MULTIPLY
-  logic          sign_a;
-  logic          sign_b;
+  localparam int unsigned CHUNK_W = 16;  // product bits per final-add chunk
+  localparam int unsigned UPPER_W = 64 - CHUNK_W;  // bits above the low chunk, which needs no add
+  localparam int unsigned UPPER_CHUNKS = UPPER_W / CHUNK_W;
+
+  logic sign_a;
+  logic sign_b;
 
   assign sign_a = r1_head_q.func inside {ALU_MULH, ALU_MULHSU};
   assign sign_b = r1_head_q.func == ALU_MULH;
@@ -110,8 +116,6 @@ module sct_alu
     logic signed [16:0] b_high;
     logic signed [16:0] a_low;
     logic signed [16:0] b_low;
-    logic        [63:0] cross_a_wide;
-    logic        [63:0] cross_b_wide;
     logic        [63:0] product;
 
     assign a_high = {sign_a && r1_lanes_q[i].a[31], r1_lanes_q[i].a[31:16]};
@@ -124,12 +128,60 @@ module sct_alu
     assign r1_partial[i].cross_b = a_high * b_low;
     assign r1_partial[i].high = a_high * b_high;
 
-    // The high and low products do not overlap. Both cross terms go into one three-input sum,
-    // so the stage holds a single carry chain.
-    assign cross_a_wide = {{30{r2_partial_q[i].cross_a[33]}}, r2_partial_q[i].cross_a};
-    assign cross_b_wide = {{30{r2_partial_q[i].cross_b[33]}}, r2_partial_q[i].cross_b};
-    assign product = {r2_partial_q[i].high[31:0], r2_partial_q[i].low} + (cross_a_wide << 16) +
-        (cross_b_wide << 16);
+    // Carry-save sum of the upper 48 bits
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] cross_a_ext;
+    logic [UPPER_W-1:0] cross_b_ext;
+    logic [UPPER_W-1:0] save_sum;
+    logic [UPPER_W-1:0] save_carry;
+
+    assign upper = {r2_partial_q[i].high[31:0], r2_partial_q[i].low[31:CHUNK_W]};
+    assign cross_a_ext = {
+      {(UPPER_W - CROSS_W) {r2_partial_q[i].cross_a[CROSS_W-1]}}, r2_partial_q[i].cross_a
+    };
+    assign cross_b_ext = {
+      {(UPPER_W - CROSS_W) {r2_partial_q[i].cross_b[CROSS_W-1]}}, r2_partial_q[i].cross_b
+    };
+    assign save_sum = upper ^ cross_a_ext ^ cross_b_ext;
+    assign save_carry = {
+      (upper[UPPER_W-2:0] & cross_a_ext[UPPER_W-2:0]) |
+          (upper[UPPER_W-2:0] & cross_b_ext[UPPER_W-2:0]) |
+          (cross_a_ext[UPPER_W-2:0] & cross_b_ext[UPPER_W-2:0]),
+      1'b0
+    };
+
+    // Synthesis builds ripple-carry adders, too slow over 48 bits in this stage. The upper chunks
+    // are therefore summed for both carries in parallel and picked by the carry from below.
+    logic [UPPER_CHUNKS-1:0] chunk_carry;
+    logic [     UPPER_W-1:0] upper_sum;
+
+    assign chunk_carry[0] = 1'b0;
+
+    for (genvar j = 0; j < UPPER_CHUNKS; j++) begin : g_chunk
+      logic [CHUNK_W-1:0] sum_zero;
+      logic [CHUNK_W-1:0] sum_one;
+      logic [CHUNK_W-1:0] addend_sum;
+      logic [CHUNK_W-1:0] addend_carry;
+
+      assign addend_sum = save_sum[j*CHUNK_W+:CHUNK_W];
+      assign addend_carry = save_carry[j*CHUNK_W+:CHUNK_W];
+      assign upper_sum[j*CHUNK_W+:CHUNK_W] = chunk_carry[j] ? sum_one : sum_zero;
+
+      // The top chunk has no carry out
+      if (j < UPPER_CHUNKS - 1) begin : g_carry
+        logic carry_zero;
+        logic carry_one;
+
+        assign {carry_zero, sum_zero} = {1'b0, addend_sum} + {1'b0, addend_carry};
+        assign {carry_one, sum_one} = {1'b0, addend_sum} + {1'b0, addend_carry} + (CHUNK_W + 1)'(1);
+        assign chunk_carry[j+1] = chunk_carry[j] ? carry_one : carry_zero;
+      end else begin : g_top
+        assign sum_zero = addend_sum + addend_carry;
+        assign sum_one  = addend_sum + addend_carry + CHUNK_W'(1);
+      end
+    end
+
+    assign product = {upper_sum, r2_partial_q[i].low[CHUNK_W-1:0]};
 
     always_comb begin
       r2_lanes[i] = r2_lanes_q[i];
