@@ -4,7 +4,7 @@ module sct_opc_chk
   import sct_pkg::*;
   import sct_opc_pkg::*;
 #(
-    parameter int unsigned COLLECT_BOUND = 512  // cycles from issue to collected
+    parameter int unsigned COLLECT_BOUND = 512  // counted cycles from issue to collected
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,6 +20,7 @@ module sct_opc_chk
     input logic [NUM_CU-1:0] cu_load,
     input logic [NUM_CU-1:0] cu_move,
     input logic [NUM_CU-1:0] cu_valid,
+    input logic [NUM_CU-1:0] cu_complete,
     input logic [NUM_OPS-1:0] cu_need[NUM_CU],
     input logic [NUM_OPS-1:0] cu_inflight[NUM_CU],
     input logic [NUM_OPS-1:0] cu_grant[NUM_CU],
@@ -43,7 +44,8 @@ module sct_opc_chk
     input opc_head_t pipe_head[NUM_PIPES],
     input half_data_t pipe_a[NUM_PIPES],
     input half_data_t pipe_b[NUM_PIPES],
-    input half_data_t pipe_c[NUM_PIPES]
+    input half_data_t pipe_c[NUM_PIPES],
+    input logic [NUM_PIPES-1:0] stage_free
 );
 
   localparam int unsigned AGE_W = $clog2(COLLECT_BOUND + 1);
@@ -126,11 +128,26 @@ module sct_opc_chk
       ));
     end
 
+    // A complete unit whose staging register is full waits for its pipe, which may hold its
+    // input for as long as the unit behind it stalls (the LSU on full atomic slots). Those
+    // cycles are not counted. Collection and every cycle with the staging register free are.
+    logic stage_open;
+    logic counted;
+
+    always_comb begin
+      stage_open = 1'b0;
+      for (int q = 0; q < NUM_PIPES; q++) begin
+        if (cu_head[c].uop.pipe == pipe_e'(q)) stage_open = stage_free[q];
+      end
+    end
+
+    assign counted = cu_valid[c] && (!cu_complete[c] || stage_open);
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) age_q <= '0;
       else if (cu_load[c]) age_q <= '0;
       else if (cu_move[c]) age_q <= '0;
-      else if (cu_valid[c] && age_q != AGE_W'(COLLECT_BOUND)) age_q <= age_q + 1'b1;
+      else if (counted && age_q != AGE_W'(COLLECT_BOUND)) age_q <= age_q + 1'b1;
     end
 
     a_collected_in_time :
@@ -225,6 +242,7 @@ bind sct_opc sct_opc_chk u_sct_opc_chk (
     .cu_load     (cu_load),
     .cu_move     (cu_move),
     .cu_valid    (cu_valid),
+    .cu_complete (cu_complete),
     .cu_need     (cu_need),
     .cu_inflight (cu_inflight),
     .cu_grant    (cu_grant),
@@ -244,5 +262,6 @@ bind sct_opc sct_opc_chk u_sct_opc_chk (
     .pipe_head   (pipe_head),
     .pipe_a      (pipe_a),
     .pipe_b      (pipe_b),
-    .pipe_c      (pipe_c)
+    .pipe_c      (pipe_c),
+    .stage_free  (stage_free)
 );

@@ -9,6 +9,7 @@ module tb_opc;
   localparam int unsigned PORTS = 4;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned COLLECT_LIMIT = 400;
+  localparam int unsigned STALL_CYCLES = 1500;
   localparam int unsigned DRAIN_LIMIT = 5000;
 
   // CLOCK AND RESET
@@ -147,20 +148,22 @@ module tb_opc;
   int         next_id;
 
   // REGISTER FILE MODEL
-  warp_data_t rf                [    NW] [SLOTS];
+  warp_data_t rf                [    NW]                             [SLOTS];
   lane_mask_t launch            [    NW];
   int         base              [    NW];
   int         nslots            [    NW];
   bit         live              [    NW];
-  bit         pend              [    NW] [SLOTS];
-  int         readers           [    NW] [SLOTS];
+  bit         pend              [    NW]                             [SLOTS];
+  int         readers           [    NW]                             [SLOTS];
   int         in_flight         [    NW];
 
   // COLLECTOR AND PIPE STATE
   bit         cu_busy           [NUM_CU];
   int         cu_inst           [NUM_CU];
   int         cu_age            [NUM_CU];
-  int         wbq               [ PORTS] [    $];
+  int         cu_span           [NUM_CU];  // every cycle since issue
+  int         longest_span;
+  int         wbq               [ PORTS]                             [    $];
   bit         w_pres            [ PORTS];
   int         w_id              [ PORTS];
   int         w_chunk           [ PORTS];
@@ -598,10 +601,17 @@ module tb_opc;
             if (in.uop.rs2_re) readers[l][slot_of(in.uop.rs2)]--;
             if (in.uop.rs3_re) readers[l][slot_of(in.uop.rs3)]--;
             cu_busy[c] = 1'b0;
+            if (cu_span[c] > longest_span) longest_span = cu_span[c];
           end
         end
+
+        // A full staging register that does not drain this cycle holds a unit of its pipe
+        // legally, so the cycle does not count.
         if (cu_busy[c]) begin
-          cu_age[c]++;
+          int q;
+          q = insts[cu_inst[c]].pipe;
+          cu_span[c]++;
+          if (!p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]))) cu_age[c]++;
           if (cu_age[c] == COLLECT_LIMIT) fail($sformatf("unit %0d never collected", c));
         end
       end
@@ -616,6 +626,7 @@ module tb_opc;
         cu_busy[issuing_cu] = 1'b1;
         cu_inst[issuing_cu] = issuing_id;
         cu_age[issuing_cu]  = 0;
+        cu_span[issuing_cu] = 0;
         insts[issuing_id]   = in;
         if (in.uop.rs1_re) readers[l][slot_of(in.uop.rs1)]++;
         if (in.uop.rs2_re) readers[l][slot_of(in.uop.rs2)]++;
@@ -804,6 +815,21 @@ module tb_opc;
     drain();
     for (int q = 0; q < PORTS; q++) ready_pct[q] = 80;
     read_all();
+
+    // An LSU that refuses its input for longer than the collection bound
+    $display("long LSU stall");
+    longest_span = 0;
+    random_on = 1'b1;
+    ready_pct[3] = 0;
+    wait_cycles(STALL_CYCLES);
+    ready_pct[3] = 80;
+    wait_cycles(200);
+    random_on = 1'b0;
+    drain();
+    read_all();
+    $display("longest unit wait behind the stalled LSU %0d cycles", longest_span);
+    if (longest_span < STALL_CYCLES / 2)
+      fail($sformatf("longest unit wait %0d cycles behind the stalled LSU", longest_span));
 
     // Relaunch idle warps in mid-traffic
     $display("relaunch under traffic");
