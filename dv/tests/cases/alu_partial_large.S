@@ -1,0 +1,2 @@
+#define PARTIAL_CTAS 16
+#include "alu_partial.S"
