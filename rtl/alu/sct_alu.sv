@@ -17,17 +17,25 @@ module sct_alu
     sct_perf_part_if.alu perf
 );
 
-  localparam int unsigned CROSS_W = 34;  // signed 17 x 17 product
+  // Partial products of one lane. The 33-bit signed operands are split into two pieces of a and
+  // four of b, so that each product's own carry chain stays short.
+  localparam int unsigned A_PART_W = 16;
+  localparam int unsigned B_PART_W = 8;
+  localparam int unsigned A_PARTS = 2;
+  localparam int unsigned B_PARTS = 4;
+  localparam int unsigned ROWS = A_PARTS * B_PARTS;
+  localparam int unsigned PRODUCT_W = A_PART_W + B_PART_W + 2;  // signed 17 x 9 product
 
-  // Partial products of one lane, with the 33-bit signed operands split at bit 16.
+  typedef logic signed [PRODUCT_W-1:0] partial_t;
+  typedef partial_t [ROWS-1:0] partial_lane_t;
+  typedef partial_lane_t [HALF_LANES-1:0] partial_half_t;
+
+  // Carries into bits 32 and 48 of a high product, added as it enters the join register. The
+  // carry into bit 48 covers the lower half of the high word alone.
   typedef struct packed {
-    logic [31:0]               low;
-    logic signed [CROSS_W-1:0] cross_a;
-    logic signed [CROSS_W-1:0] cross_b;
-    logic signed [CROSS_W-1:0] high;
-  } partial_t;
-
-  typedef partial_t [HALF_LANES-1:0] partial_half_t;
+    logic bit_48;
+    logic bit_32;
+  } high_carry_t;
 
   // INPUT
   alu_head_t in_head;
@@ -99,11 +107,27 @@ module sct_alu
   alu_half_t     r3_lanes_q;
   partial_half_t r1_partial;
   alu_half_t     r2_lanes;
+  high_carry_t   r2_carry     [HALF_LANES];
+  high_carry_t   r3_carry_q   [HALF_LANES];
 
   // MULTIPLY
-  localparam int unsigned CHUNK_W = 16;  // product bits per final-add chunk
-  localparam int unsigned UPPER_W = 64 - CHUNK_W;  // bits above the low chunk, which needs no add
-  localparam int unsigned UPPER_CHUNKS = UPPER_W / CHUNK_W;
+  localparam int unsigned LOW_W = B_PART_W;  // product bits that need no add
+  localparam int unsigned UPPER_W = 64 - LOW_W;
+  localparam int unsigned HALF_W = 16;
+
+  typedef logic [UPPER_W-1:0] upper_t;
+
+  typedef struct packed {
+    upper_t total;
+    upper_t carries;
+  } saved_t;
+
+  function automatic saved_t carry_save(input upper_t x, input upper_t y, input upper_t z);
+    logic [UPPER_W-2:0] majority;
+    majority = (x[UPPER_W-2:0] & y[UPPER_W-2:0]) | (x[UPPER_W-2:0] & z[UPPER_W-2:0]) |
+        (y[UPPER_W-2:0] & z[UPPER_W-2:0]);
+    return '{total: x ^ y ^ z, carries: {majority, 1'b0}};
+  endfunction
 
   logic sign_a;
   logic sign_b;
@@ -112,81 +136,76 @@ module sct_alu
   assign sign_b = r1_head_q.func == ALU_MULH;
 
   for (genvar i = 0; i < HALF_LANES; i++) begin : g_mul
-    logic signed [16:0] a_high;
-    logic signed [16:0] b_high;
-    logic signed [16:0] a_low;
-    logic signed [16:0] b_low;
-    logic        [63:0] product;
+    logic [63:0] product;
 
-    assign a_high = {sign_a && r1_lanes_q[i].a[31], r1_lanes_q[i].a[31:16]};
-    assign b_high = {sign_b && r1_lanes_q[i].b[31], r1_lanes_q[i].b[31:16]};
-    assign a_low = {1'b0, r1_lanes_q[i].a[15:0]};
-    assign b_low = {1'b0, r1_lanes_q[i].b[15:0]};
+    for (genvar x = 0; x < A_PARTS; x++) begin : g_a
+      for (genvar y = 0; y < B_PARTS; y++) begin : g_b
+        logic signed [A_PART_W:0] a_part;
+        logic signed [B_PART_W:0] b_part;
 
-    assign r1_partial[i].low = r1_lanes_q[i].a[15:0] * r1_lanes_q[i].b[15:0];
-    assign r1_partial[i].cross_a = a_low * b_high;
-    assign r1_partial[i].cross_b = a_high * b_low;
-    assign r1_partial[i].high = a_high * b_high;
-
-    // Carry-save sum of the upper 48 bits
-    logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] cross_a_ext;
-    logic [UPPER_W-1:0] cross_b_ext;
-    logic [UPPER_W-1:0] save_sum;
-    logic [UPPER_W-1:0] save_carry;
-
-    assign upper = {r2_partial_q[i].high[31:0], r2_partial_q[i].low[31:CHUNK_W]};
-    assign cross_a_ext = {
-      {(UPPER_W - CROSS_W) {r2_partial_q[i].cross_a[CROSS_W-1]}}, r2_partial_q[i].cross_a
-    };
-    assign cross_b_ext = {
-      {(UPPER_W - CROSS_W) {r2_partial_q[i].cross_b[CROSS_W-1]}}, r2_partial_q[i].cross_b
-    };
-    assign save_sum = upper ^ cross_a_ext ^ cross_b_ext;
-    assign save_carry = {
-      (upper[UPPER_W-2:0] & cross_a_ext[UPPER_W-2:0]) |
-          (upper[UPPER_W-2:0] & cross_b_ext[UPPER_W-2:0]) |
-          (cross_a_ext[UPPER_W-2:0] & cross_b_ext[UPPER_W-2:0]),
-      1'b0
-    };
-
-    // Synthesis builds ripple-carry adders, too slow over 48 bits in this stage. The upper chunks
-    // are therefore summed for both carries in parallel and picked by the carry from below.
-    logic [UPPER_CHUNKS-1:0] chunk_carry;
-    logic [     UPPER_W-1:0] upper_sum;
-
-    assign chunk_carry[0] = 1'b0;
-
-    for (genvar j = 0; j < UPPER_CHUNKS; j++) begin : g_chunk
-      logic [CHUNK_W-1:0] sum_zero;
-      logic [CHUNK_W-1:0] sum_one;
-      logic [CHUNK_W-1:0] addend_sum;
-      logic [CHUNK_W-1:0] addend_carry;
-
-      assign addend_sum = save_sum[j*CHUNK_W+:CHUNK_W];
-      assign addend_carry = save_carry[j*CHUNK_W+:CHUNK_W];
-      assign upper_sum[j*CHUNK_W+:CHUNK_W] = chunk_carry[j] ? sum_one : sum_zero;
-
-      // The top chunk has no carry out
-      if (j < UPPER_CHUNKS - 1) begin : g_carry
-        logic carry_zero;
-        logic carry_one;
-
-        assign {carry_zero, sum_zero} = {1'b0, addend_sum} + {1'b0, addend_carry};
-        assign {carry_one, sum_one} = {1'b0, addend_sum} + {1'b0, addend_carry} + (CHUNK_W + 1)'(1);
-        assign chunk_carry[j+1] = chunk_carry[j] ? carry_one : carry_zero;
-      end else begin : g_top
-        assign sum_zero = addend_sum + addend_carry;
-        assign sum_one  = addend_sum + addend_carry + CHUNK_W'(1);
+        assign a_part = {
+          x == A_PARTS - 1 && sign_a && r1_lanes_q[i].a[31], r1_lanes_q[i].a[x*A_PART_W+:A_PART_W]
+        };
+        assign b_part = {
+          y == B_PARTS - 1 && sign_b && r1_lanes_q[i].b[31], r1_lanes_q[i].b[y*B_PART_W+:B_PART_W]
+        };
+        assign r1_partial[i][x*B_PARTS+y] = a_part * b_part;
       end
     end
 
-    assign product = {upper_sum, r2_partial_q[i].low[CHUNK_W-1:0]};
+    // Rows above the low bits, each sign-extended from its place, reduced to two by carry-save
+    // adders in four levels.
+    upper_t rows[ROWS];
+    saved_t level_1a;
+    saved_t level_1b;
+    saved_t level_2a;
+    saved_t level_2b;
+    saved_t level_3;
+    saved_t level_4;
+
+    for (genvar x = 0; x < A_PARTS; x++) begin : g_row_a
+      for (genvar y = 0; y < B_PARTS; y++) begin : g_row_b
+        assign rows[x*B_PARTS+y] = upper_t'((64'($signed(
+            r2_partial_q[i][x*B_PARTS+y]
+        )) << (x * A_PART_W + y * B_PART_W)) >> LOW_W);
+      end
+    end
+
+    assign level_1a = carry_save(rows[0], rows[1], rows[2]);
+    assign level_1b = carry_save(rows[3], rows[4], rows[5]);
+    assign level_2a = carry_save(level_1a.total, level_1a.carries, level_1b.total);
+    assign level_2b = carry_save(level_1b.carries, rows[6], rows[7]);
+    assign level_3  = carry_save(level_2a.total, level_2a.carries, level_2b.total);
+    assign level_4  = carry_save(level_3.total, level_3.carries, level_2b.carries);
+
+    // Synthesis builds ripple-carry adders and merges any carry select back into one chain, too
+    // slow over 56 bits in this stage. The low word and the two halves of the high word are
+    // therefore summed apart, and the carries into the high word wait for the join register.
+    logic [UPPER_W-1:0] total;
+    logic [UPPER_W-1:0] carries;
+    logic [ HALF_W-1:0] high_lower;
+    logic [ HALF_W-1:0] high_upper;
+    logic [       31:0] low_word;
+    logic               carry_32;
+    logic               carry_48;
+
+    assign total = level_4.total;
+    assign carries = level_4.carries;
+    assign {carry_32, low_word[31:LOW_W]} = {1'b0, total[31-LOW_W:0]} + {1'b0, carries[31-LOW_W:0]};
+    assign low_word[LOW_W-1:0] = r2_partial_q[i][0][LOW_W-1:0];
+    assign {carry_48, high_lower} = {1'b0, total[32-LOW_W+:HALF_W]} +
+        {1'b0, carries[32-LOW_W+:HALF_W]};
+    assign high_upper = total[48-LOW_W+:HALF_W] + carries[48-LOW_W+:HALF_W];
+    assign product = {high_upper, high_lower, low_word};
 
     always_comb begin
       r2_lanes[i] = r2_lanes_q[i];
+      r2_carry[i] = '0;
       if (r2_head_q.func == ALU_MUL) r2_lanes[i].res = product[31:0];
-      else if (is_mul(r2_head_q.func)) r2_lanes[i].res = product[63:32];
+      else if (is_mul(r2_head_q.func)) begin
+        r2_lanes[i].res = product[63:32];
+        r2_carry[i] = '{bit_48: carry_48, bit_32: carry_32};
+      end
     end
   end
 
@@ -214,6 +233,25 @@ module sct_alu
       r3_beat_q    <= r2_beat_q;
       r3_head_q    <= r2_head_q;
       r3_lanes_q   <= r2_lanes;
+      r3_carry_q   <= r2_carry;
+    end
+  end
+
+  // HIGH PRODUCT CARRIES
+  alu_half_t r3_joined;
+
+  for (genvar i = 0; i < HALF_LANES; i++) begin : g_high_carry
+    logic upper_carry;
+
+    assign upper_carry = r3_carry_q[i].bit_48 ||
+        (r3_carry_q[i].bit_32 && &r3_lanes_q[i].res[HALF_W-1:0]);
+
+    always_comb begin
+      r3_joined[i] = r3_lanes_q[i];
+      r3_joined[i].res = {
+        r3_lanes_q[i].res[31:HALF_W] + HALF_W'(upper_carry),
+        r3_lanes_q[i].res[HALF_W-1:0] + HALF_W'(r3_carry_q[i].bit_32)
+      };
     end
   end
 
@@ -250,9 +288,9 @@ module sct_alu
     if (r3_valid_q && !stall) begin
       if (!r3_beat_q) begin
         join_head_q <= r3_head_q;
-        join_lanes_q[HALF_LANES-1:0] <= r3_lanes_q;
+        join_lanes_q[HALF_LANES-1:0] <= r3_joined;
       end else begin
-        join_lanes_q[WARP_SIZE-1:HALF_LANES] <= r3_lanes_q;
+        join_lanes_q[WARP_SIZE-1:HALF_LANES] <= r3_joined;
       end
     end
   end
