@@ -61,31 +61,62 @@ module sct_lsu_smem
   assign free_o = (state_q == SM_IDLE);
 
   // ROUND SELECTION
-  lane_mask_t              served;
-  row_t                    bank_row  [SBANKS];
-  logic       [SBANKS-1:0] bank_read;
-  logic                    issue;
+  // The lead of a bank is its lowest pending lane, found by a prefix OR. Bank and row
+  // matches depend only on the loaded addresses and stay off the path through pend_q.
+  function automatic lane_mask_t lower_lanes(input lane_mask_t hits);
+    lane_mask_t span;
+
+    span = hits;
+    for (int step = 1; step < WARP_SIZE; step = step * 2) span = span | (span << step);
+    return span << 1;
+  endfunction
+
+  lane_mask_t same_bank [WARP_SIZE];
+  lane_mask_t same_row  [WARP_SIZE];
+  lane_mask_t bank_lanes[   SBANKS];
 
   always_comb begin
-    served = '0;
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      for (int k = 0; k < WARP_SIZE; k++) begin
+        same_bank[l][k] = (bank_q[l] == bank_q[k]);
+        same_row[l][k]  = (row_q[l] == row_q[k]);
+      end
+    end
+    for (int b = 0; b < SBANKS; b++) begin
+      for (int l = 0; l < WARP_SIZE; l++) bank_lanes[b][l] = (bank_q[l] == 5'(b));
+    end
+  end
+
+  // Per lane, the pending lanes of its bank and their lead
+  lane_mask_t served;
+  lane_mask_t lane_lead[WARP_SIZE];
+
+  always_comb begin
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      lane_mask_t hits;
+
+      hits = pend_q & same_bank[l];
+      lane_lead[l] = hits & ~lower_lanes(hits);
+      if (is_atomic) served[l] = pend_q[l] && lane_lead[l][l];
+      else served[l] = pend_q[l] && ((lane_lead[l] & same_row[l]) != '0);
+    end
+  end
+
+  // Per bank, the row of its lead
+  row_t              bank_row  [SBANKS];
+  logic [SBANKS-1:0] bank_read;
+  logic              issue;
+
+  always_comb begin
     for (int b = 0; b < SBANKS; b++) begin
       lane_mask_t cand;
-      logic [4:0] lead;
+      lane_mask_t lead;
 
-      for (int l = 0; l < WARP_SIZE; l++) cand[l] = pend_q[l] && (bank_q[l] == 5'(b));
-      lead = '0;
-      for (int l = WARP_SIZE - 1; l >= 0; l--) begin
-        if (cand[l]) lead = 5'(l);
-      end
-      bank_row[b]  = row_q[lead];
-      bank_read[b] = |cand;
-      if (is_atomic) begin
-        if (cand != '0) served[lead] = 1'b1;
-      end else begin
-        for (int l = 0; l < WARP_SIZE; l++) begin
-          if (cand[l] && (row_q[l] == bank_row[b])) served[l] = 1'b1;
-        end
-      end
+      cand = pend_q & bank_lanes[b];
+      lead = cand & ~lower_lanes(cand);
+      bank_row[b] = '0;
+      for (int l = 0; l < WARP_SIZE; l++) bank_row[b] = bank_row[b] | (lead[l] ? row_q[l] : '0);
+      bank_read[b] = (cand != '0);
     end
   end
 
