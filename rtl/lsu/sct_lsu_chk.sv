@@ -58,7 +58,10 @@ module sct_lsu_chk
     input logic             smem_load,
     input logic             smem_atomic,
     input lane_mask_t       smem_served,
-    input logic       [4:0] smem_bank  [WARP_SIZE]
+    input logic       [4:0] smem_bank  [WARP_SIZE],
+
+    // SHARED ROUNDS
+    input lane_mask_t smem_pend
 );
 
   default clocking @(posedge clk_i);
@@ -120,6 +123,60 @@ module sct_lsu_chk
 
   a_lit_final_once :
   assert property (lit_final |-> lit_valid[lit_final_idx] && !retired_q[lit_final_idx]);
+
+  // SHARED ROUNDS
+  // Lanes are compared by their own copy of the word addresses taken at the start.
+  logic [31:2] smem_word_q[WARP_SIZE];
+
+  always_ff @(posedge clk_i) begin
+    if (smem_start) begin
+      for (int l = 0; l < WARP_SIZE; l++) smem_word_q[l] <= smem_addr[l][31:2];
+    end
+  end
+
+  logic lead_missed;
+  logic served_idle;
+  logic rows_mixed;
+  logic word_split;
+
+  always_comb begin
+    lead_missed = 1'b0;
+    served_idle = (smem_served & ~smem_pend) != '0;
+    rows_mixed  = 1'b0;
+    word_split  = 1'b0;
+    for (int l = 0; l < WARP_SIZE; l++) begin
+      logic lowest;
+
+      lowest = smem_pend[l];
+      for (int k = 0; k < l; k++) begin
+        if (smem_pend[k] && (smem_word_q[k][6:2] == smem_word_q[l][6:2])) lowest = 1'b0;
+      end
+      if (lowest && !smem_served[l]) lead_missed = 1'b1;
+      for (int k = 0; k < WARP_SIZE; k++) begin
+        if ((k != l) && (smem_word_q[k][6:2] == smem_word_q[l][6:2]) && smem_served[l]) begin
+          if (smem_served[k] && (smem_atomic || (smem_word_q[k] != smem_word_q[l]))) begin
+            rows_mixed = 1'b1;
+          end
+          if (!smem_atomic && smem_pend[k] && !smem_served[k] &&
+              (smem_word_q[k] == smem_word_q[l])) begin
+            word_split = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The lowest pending lane of a bank is served in every round.
+  a_smem_lead :
+  assert property (smem_issue |-> !lead_missed);
+  a_smem_served_pending :
+  assert property (smem_issue |-> !served_idle);
+  // A bank serves one word per round, and one lane of it for an atomic.
+  a_smem_one_word :
+  assert property (smem_issue |-> !rows_mixed);
+  // Every pending lane of a served word is broadcast in the same round.
+  a_smem_broadcast :
+  assert property (smem_issue |-> !word_split);
 
   // COVER POINTS
   // Shared rounds are counted from the start of each instruction.
@@ -201,5 +258,6 @@ bind sct_lsu sct_lsu_chk u_chk (
     .smem_load    (u_smem.is_load),
     .smem_atomic  (u_smem.is_atomic),
     .smem_served  (u_smem.served),
-    .smem_bank    (u_smem.bank_q)
+    .smem_bank    (u_smem.bank_q),
+    .smem_pend    (u_smem.pend_q)
 );
