@@ -203,6 +203,14 @@ module fv_converge
       assert (!(u_core.x_valid_q && u_core.x_warp_q == redirect_warp));
     end
   end
+
+  // The held copy of the transfer's group tracks the group it was read from.
+  always_comb begin
+    if (rst_ni && started_q && u_core.x_valid_q) begin
+      assert (u_core.x_group_q == u_core.group_q[u_core.x_warp_q]);
+      assert (u_core.x_lead_q == (u_core.x_group_q & (~u_core.x_group_q + 1'b1)));
+    end
+  end
 `endif
 
 endmodule

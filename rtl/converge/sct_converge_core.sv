@@ -110,6 +110,8 @@ module sct_converge_core
   word_t x_pc_q;
   logic [THREADS-1:0][31:0] x_next_q;  // each lane's next PC
   logic [BAR_W-1:0] x_barrier_q;
+  mask_t x_group_q;  // copy of the warp's group, kept current while held
+  mask_t x_lead_q;  // lowest lane of that group, one-hot
 
   // SEARCH PIPELINE
   logic p1_valid_q;
@@ -217,7 +219,7 @@ module sct_converge_core
   count_t x_count_new;
 
   assign xw = x_warp_q;
-  assign x_group = group_q[xw];
+  assign x_group = x_group_q;
   assign x_others = ready_q[xw] | yielded_q[xw];
   assign x_exited = exited_q[xw];
   assign x_cb_wait = cb_wait_q[xw];
@@ -225,18 +227,13 @@ module sct_converge_core
   assign x_arrive = arrive_q[xw][x_barrier_q];
 
   always_comb begin
-    logic found;
     logic [THREADS-1:0] same;
     logic [THREADS-1:0] back;
 
     // Lowest lane of the group gives the reference PC.
-    x_lead_pc = x_next_q[0];
-    found = 1'b0;
+    x_lead_pc = '0;
     for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      if (x_group[lane] && !found) begin
-        x_lead_pc = x_next_q[lane];
-        found = 1'b1;
-      end
+      if (x_lead_q[lane]) x_lead_pc = x_lead_pc | x_next_q[lane];
     end
 
     for (int unsigned lane = 0; lane < THREADS; lane++) begin
@@ -391,6 +388,27 @@ module sct_converge_core
     for (int unsigned w = 0; w < WARPS; w++) begin
       released[w] = bar_release_i[w] && bar_wait_q[w] != '0;
     end
+  end
+
+  // HELD GROUP
+  // The transfer's group is read at accept instead of through x_warp_q, to keep the group
+  // read off the resolve path. A search result is the only write that can land on it while
+  // the transfer waits, so it is forwarded here.
+  logic  out_take;
+  mask_t out_picked;
+  widx_t x_group_warp;
+  mask_t x_group_d;
+  mask_t x_lead_d;
+
+  assign out_picked = out_mask & (ready_q[out_warp] | (out_from_yield ? yielded_q[out_warp] : '0));
+  assign out_take = out_valid && !(select_stale_q[out_warp] || released[out_warp]) &&
+      out_found && out_picked != '0 && group_q[out_warp] == '0;
+  assign x_group_warp = x_valid_q ? xw : branch_warp_i;
+
+  always_comb begin
+    x_group_d = x_valid_q ? x_group_q : group_q[branch_warp_i];
+    if (out_take && out_warp == x_group_warp) x_group_d = out_picked;
+    x_lead_d = x_group_d & (~x_group_d + mask_t'(1));
   end
 
   // NEXT STATE
@@ -583,6 +601,10 @@ module sct_converge_core
       x_pc_q      <= branch_pc_i;
       x_next_q    <= accept_next;
       x_barrier_q <= BAR_W'(branch_barrier_i);
+    end
+    if (x_accept || x_valid_q) begin
+      x_group_q <= x_group_d;
+      x_lead_q  <= x_lead_d;
     end
     if (x_issue || queue_issue) begin
       p1_warp_q  <= x_issue ? xw : queue_warp;
