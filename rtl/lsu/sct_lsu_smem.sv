@@ -164,28 +164,46 @@ module sct_lsu_smem
     endcase
   endfunction
 
+  // Per bank, the served lanes' operand and store bytes come from registers alone, so only the
+  // atomic operation or the byte merge follows the bank read.
+  word_t              bank_src  [SBANKS];
+  logic  [       3:0] bank_bytes[SBANKS];
+  logic  [SBANKS-1:0] bank_used;
+
   always_comb begin
     for (int b = 0; b < SBANKS; b++) begin
-      bank_write[b] = 1'b0;
-      bank_wdata[b] = bank_rdata[b];
+      bank_used[b]  = 1'b0;
+      bank_src[b]   = '0;
+      bank_bytes[b] = '0;
       for (int l = 0; l < WARP_SIZE; l++) begin
-        if (round_q && !is_load && served_q[l] && (bank_q[l] == 5'(b))) begin
-          bank_write[b] = 1'b1;
-          if (is_atomic) begin
-            bank_wdata[b] = amo_result(inst_q.mem.amo, bank_rdata[b], data_q[l]);
-          end else begin
-            for (int j = 0; j < 4; j++) begin
-              logic hit;
+        if (served_q[l] && (bank_q[l] == 5'(b))) begin
+          bank_used[b] = 1'b1;
+          for (int j = 0; j < 4; j++) begin
+            logic hit;
 
-              case (size)
-                SIZE_BYTE: hit = (2'(j) == byte_q[l]);
-                SIZE_HALF: hit = (2'(j) >> 1) == (byte_q[l] >> 1);
-                default:   hit = 1'b1;
-              endcase
-              if (hit) bank_wdata[b][j*8+:8] = data_q[l][j*8+:8];
+            case (size)
+              SIZE_BYTE: hit = (2'(j) == byte_q[l]);
+              SIZE_HALF: hit = (2'(j) >> 1) == (byte_q[l] >> 1);
+              default:   hit = 1'b1;
+            endcase
+            if (hit) begin
+              bank_src[b][j*8+:8] = data_q[l][j*8+:8];
+              bank_bytes[b][j]    = 1'b1;
             end
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < SBANKS; b++) begin
+      bank_write[b] = round_q && !is_load && bank_used[b];
+      for (int j = 0; j < 4; j++) begin
+        bank_wdata[b][j*8+:8] = bank_bytes[b][j] ? bank_src[b][j*8+:8] : bank_rdata[b][j*8+:8];
+      end
+      if (is_atomic && bank_used[b]) begin
+        bank_wdata[b] = amo_result(inst_q.mem.amo, bank_rdata[b], bank_src[b]);
       end
     end
   end
