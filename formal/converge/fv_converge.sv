@@ -204,11 +204,18 @@ module fv_converge
     end
   end
 
-  // The held copy of the transfer's group tracks the group it was read from.
+  // The held copy of the transfer's group tracks the group it was read from, and the held lead
+  // PC is the next PC of its lowest lane.
+  word_t lead_next;
+
   always_comb begin
+    lead_next = '0;
+    for (int lane = THREADS - 1; lane >= 0; lane--) begin
+      if (u_core.x_group_q[lane]) lead_next = u_core.x_next_q[lane];
+    end
     if (rst_ni && started_q && u_core.x_valid_q) begin
       assert (u_core.x_group_q == u_core.group_q[u_core.x_warp_q]);
-      assert (u_core.x_lead_q == (u_core.x_group_q & (~u_core.x_group_q + 1'b1)));
+      assert (u_core.x_lead_pc_q == lead_next);
     end
   end
 `endif

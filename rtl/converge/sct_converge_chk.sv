@@ -39,19 +39,21 @@ module sct_converge_chk
     input logic [WIDX_W-1:0] finish_warp_o,
     input logic              bar_valid_o,
 
-    input logic       [       15:0] backward_q     [WARPS],
-    input logic       [  WARPS-1:0] redirect_pend_q,
-    input logic       [  WARPS-1:0] select_req_q,
-    input logic       [  WARPS-1:0] select_busy_q,
-    input logic       [  WARPS-1:0] select_stale_q,
-    input logic                     x_valid_q,
-    input logic       [ WIDX_W-1:0] x_warp_q,
-    input ctrl_kind_e               x_kind_q,
-    input logic       [THREADS-1:0] x_group_q,
-    input logic       [THREADS-1:0] x_lead_q,
-    input logic                     x_backward,
-    input logic                     x_effect,
-    input logic       [       15:0] yield_limit_i,
+    input logic       [       15:0]       backward_q     [WARPS],
+    input logic       [  WARPS-1:0]       redirect_pend_q,
+    input logic       [  WARPS-1:0]       select_req_q,
+    input logic       [  WARPS-1:0]       select_busy_q,
+    input logic       [  WARPS-1:0]       select_stale_q,
+    input logic                           x_valid_q,
+    input logic       [ WIDX_W-1:0]       x_warp_q,
+    input ctrl_kind_e                     x_kind_q,
+    input logic       [THREADS-1:0]       x_group_q,
+    input logic       [THREADS-1:0][31:0] x_next_q,
+    input logic       [THREADS-1:0]       x_back_q,
+    input word_t                          x_lead_pc_q,
+    input logic                           x_backward,
+    input logic                           x_effect,
+    input logic       [       15:0]       yield_limit_i,
 
     // Search stages, oldest last
     input logic [       3:0] stage_valid,
@@ -173,10 +175,33 @@ module sct_converge_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> group_q[x_warp_q] != '0)
   else $error("converge: held transfer of warp %0d has no group", x_warp_q);
 
-  // The held group is read at acceptance, so it must follow every later write to the group.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      x_valid_q |-> x_group_q == group_q[x_warp_q] && x_lead_q == (x_group_q & (~x_group_q + 1'b1)))
+  // HELD TRANSFER
+  // The group, its lead PC and the backward lanes are taken at acceptance, so they must match
+  // what the resolve would read from the warp state and the transfer.
+  word_t               accept_pc_q;
+  word_t               lead_next;
+  logic  [THREADS-1:0] back_lanes;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) accept_pc_q <= branch_pc_i;
+  end
+
+  always_comb begin
+    lead_next = '0;
+    for (int lane = THREADS - 1; lane >= 0; lane--) begin
+      if (x_group_q[lane]) lead_next = x_next_q[lane];
+    end
+    for (int lane = 0; lane < THREADS; lane++) back_lanes[lane] = x_next_q[lane] <= accept_pc_q;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_group_q == group_q[x_warp_q])
   else $error("converge: held group of warp %0d differs from its group", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_lead_pc_q == lead_next)
+  else $error("converge: held lead PC of warp %0d is not its lowest lane's", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_back_q == back_lanes)
+  else $error("converge: held backward lanes of warp %0d are wrong", x_warp_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> running_q[hold_warp_q])
   else $error("converge: waiting transfer of warp %0d without a redirect", hold_warp_q);
@@ -346,7 +371,9 @@ bind sct_converge_core sct_converge_chk #(
     .x_warp_q(x_warp_q),
     .x_kind_q(x_kind_q),
     .x_group_q(x_group_q),
-    .x_lead_q(x_lead_q),
+    .x_next_q(x_next_q),
+    .x_back_q(x_back_q),
+    .x_lead_pc_q(x_lead_pc_q),
     .x_backward(x_backward),
     .x_effect(x_effect),
     .yield_limit_i(yield_limit_i),

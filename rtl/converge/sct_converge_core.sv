@@ -107,11 +107,11 @@ module sct_converge_core
   logic x_valid_q;
   widx_t x_warp_q;
   ctrl_kind_e x_kind_q;
-  word_t x_pc_q;
   logic [THREADS-1:0][31:0] x_next_q;  // each lane's next PC
+  mask_t x_back_q;  // lanes whose next PC is not above the transfer's PC
   logic [BAR_W-1:0] x_barrier_q;
-  mask_t x_group_q;  // copy of the warp's group, kept current while held
-  mask_t x_lead_q;  // lowest lane of that group, one-hot
+  mask_t x_group_q;  // the warp's group at acceptance
+  word_t x_lead_pc_q;  // next PC of that group's lowest lane
 
   // SEARCH PIPELINE
   logic p1_valid_q;
@@ -201,7 +201,6 @@ module sct_converge_core
   mask_t x_exit_exited;
   mask_t x_unblock;  // threads freed by the exit's barrier check
   logic [BARRIERS-1:0] x_exit_release;
-  word_t x_lead_pc;
   logic x_uniform;
   logic x_backward;
   count_t x_count_inc;
@@ -228,20 +227,12 @@ module sct_converge_core
 
   always_comb begin
     logic [THREADS-1:0] same;
-    logic [THREADS-1:0] back;
-
-    // Lowest lane of the group gives the reference PC.
-    x_lead_pc = '0;
-    for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      if (x_lead_q[lane]) x_lead_pc = x_lead_pc | x_next_q[lane];
-    end
 
     for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      same[lane] = x_next_q[lane] == x_lead_pc;
-      back[lane] = x_next_q[lane] <= x_pc_q;
+      same[lane] = x_next_q[lane] == x_lead_pc_q;
     end
     x_uniform  = &(same | ~x_group);
-    x_backward = |(back & x_group);
+    x_backward = |(x_back_q & x_group);
   end
 
   assign x_count_inc = (backward_q[xw] == '1) ? backward_q[xw] : backward_q[xw] + count_t'(1);
@@ -391,24 +382,21 @@ module sct_converge_core
   end
 
   // HELD GROUP
-  // The transfer's group is read at accept instead of through x_warp_q, to keep the group
-  // read off the resolve path. A search result is the only write that can land on it while
-  // the transfer waits, so it is forwarded here.
-  logic  out_take;
-  mask_t out_picked;
-  widx_t x_group_warp;
+  // The transfer's group, and the next PC of its lowest lane, are taken at accept to keep the
+  // group read off the resolve path. While the transfer waits, its warp's group can change only
+  // by its own resolve or a launch, which discards it, because a search result lands only on an
+  // empty group. A transfer accepted for a warp without a group is therefore dropped.
   mask_t x_group_d;
   mask_t x_lead_d;
-
-  assign out_picked = out_mask & (ready_q[out_warp] | (out_from_yield ? yielded_q[out_warp] : '0));
-  assign out_take = out_valid && !(select_stale_q[out_warp] || released[out_warp]) &&
-      out_found && out_picked != '0 && group_q[out_warp] == '0;
-  assign x_group_warp = x_valid_q ? xw : branch_warp_i;
+  word_t x_lead_pc_d;
 
   always_comb begin
-    x_group_d = x_valid_q ? x_group_q : group_q[branch_warp_i];
-    if (out_take && out_warp == x_group_warp) x_group_d = out_picked;
+    x_group_d = group_q[branch_warp_i];
     x_lead_d = x_group_d & (~x_group_d + mask_t'(1));
+    x_lead_pc_d = '0;
+    for (int unsigned lane = 0; lane < THREADS; lane++) begin
+      if (x_lead_d[lane]) x_lead_pc_d = x_lead_pc_d | accept_next[lane];
+    end
   end
 
   // NEXT STATE
@@ -461,7 +449,7 @@ module sct_converge_core
       backward_d[xw] = x_count_new;
       unique case (x_fate)
         FATE_CONTINUE: begin
-          group_pc_d[xw] = x_lead_pc;
+          group_pc_d[xw] = x_lead_pc_q;
           if (x_kind_q == CTRL_CB_ADD) begin
             part_d[xw][x_barrier_q] = x_part | x_group;
           end
@@ -596,15 +584,15 @@ module sct_converge_core
 
   always_ff @(posedge clk_i) begin
     if (x_accept) begin
-      x_warp_q    <= branch_warp_i;
-      x_kind_q    <= branch_kind_i;
-      x_pc_q      <= branch_pc_i;
-      x_next_q    <= accept_next;
+      x_warp_q <= branch_warp_i;
+      x_kind_q <= branch_kind_i;
+      x_next_q <= accept_next;
+      for (int unsigned lane = 0; lane < THREADS; lane++) begin
+        x_back_q[lane] <= accept_next[lane] <= branch_pc_i;
+      end
       x_barrier_q <= BAR_W'(branch_barrier_i);
-    end
-    if (x_accept || x_valid_q) begin
-      x_group_q <= x_group_d;
-      x_lead_q  <= x_lead_d;
+      x_group_q   <= x_group_d;
+      x_lead_pc_q <= x_lead_pc_d;
     end
     if (x_issue || queue_issue) begin
       p1_warp_q  <= x_issue ? xw : queue_warp;
