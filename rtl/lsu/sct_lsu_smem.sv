@@ -165,19 +165,23 @@ module sct_lsu_smem
   endfunction
 
   // Per bank, the served lanes' operand and store bytes come from registers alone, so only the
-  // atomic operation or the byte merge follows the bank read.
-  word_t              bank_src  [SBANKS];
-  logic  [       3:0] bank_bytes[SBANKS];
+  // atomic operation or the byte merge follows the bank read. An atomic round serves one lane
+  // per bank, so its operand is an AND-OR select rather than the lane priority of the stores.
+  word_t              bank_src    [SBANKS];
+  word_t              bank_operand[SBANKS];
+  logic  [       3:0] bank_bytes  [SBANKS];
   logic  [SBANKS-1:0] bank_used;
 
   always_comb begin
     for (int b = 0; b < SBANKS; b++) begin
-      bank_used[b]  = 1'b0;
-      bank_src[b]   = '0;
-      bank_bytes[b] = '0;
+      bank_used[b]    = 1'b0;
+      bank_src[b]     = '0;
+      bank_operand[b] = '0;
+      bank_bytes[b]   = '0;
       for (int l = 0; l < WARP_SIZE; l++) begin
         if (served_q[l] && (bank_q[l] == 5'(b))) begin
-          bank_used[b] = 1'b1;
+          bank_used[b]    = 1'b1;
+          bank_operand[b] = bank_operand[b] | data_q[l];
           for (int j = 0; j < 4; j++) begin
             logic hit;
 
@@ -203,7 +207,7 @@ module sct_lsu_smem
         bank_wdata[b][j*8+:8] = bank_bytes[b][j] ? bank_src[b][j*8+:8] : bank_rdata[b][j*8+:8];
       end
       if (is_atomic && bank_used[b]) begin
-        bank_wdata[b] = amo_result(inst_q.mem.amo, bank_rdata[b], bank_src[b]);
+        bank_wdata[b] = amo_result(inst_q.mem.amo, bank_rdata[b], bank_operand[b]);
       end
     end
   end
