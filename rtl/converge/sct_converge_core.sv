@@ -107,9 +107,11 @@ module sct_converge_core
   logic x_valid_q;
   widx_t x_warp_q;
   ctrl_kind_e x_kind_q;
-  word_t x_pc_q;
   logic [THREADS-1:0][31:0] x_next_q;  // each lane's next PC
+  mask_t x_back_q;  // lanes whose next PC is not above the transfer's PC
   logic [BAR_W-1:0] x_barrier_q;
+  mask_t x_group_q;  // the warp's group at acceptance
+  word_t x_lead_pc_q;  // next PC of that group's lowest lane
 
   // SEARCH PIPELINE
   logic p1_valid_q;
@@ -199,7 +201,6 @@ module sct_converge_core
   mask_t x_exit_exited;
   mask_t x_unblock;  // threads freed by the exit's barrier check
   logic [BARRIERS-1:0] x_exit_release;
-  word_t x_lead_pc;
   logic x_uniform;
   logic x_backward;
   count_t x_count_inc;
@@ -217,7 +218,7 @@ module sct_converge_core
   count_t x_count_new;
 
   assign xw = x_warp_q;
-  assign x_group = group_q[xw];
+  assign x_group = x_group_q;
   assign x_others = ready_q[xw] | yielded_q[xw];
   assign x_exited = exited_q[xw];
   assign x_cb_wait = cb_wait_q[xw];
@@ -225,26 +226,13 @@ module sct_converge_core
   assign x_arrive = arrive_q[xw][x_barrier_q];
 
   always_comb begin
-    logic found;
     logic [THREADS-1:0] same;
-    logic [THREADS-1:0] back;
-
-    // Lowest lane of the group gives the reference PC.
-    x_lead_pc = x_next_q[0];
-    found = 1'b0;
-    for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      if (x_group[lane] && !found) begin
-        x_lead_pc = x_next_q[lane];
-        found = 1'b1;
-      end
-    end
 
     for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      same[lane] = x_next_q[lane] == x_lead_pc;
-      back[lane] = x_next_q[lane] <= x_pc_q;
+      same[lane] = x_next_q[lane] == x_lead_pc_q;
     end
     x_uniform  = &(same | ~x_group);
-    x_backward = |(back & x_group);
+    x_backward = |(x_back_q & x_group);
   end
 
   assign x_count_inc = (backward_q[xw] == '1) ? backward_q[xw] : backward_q[xw] + count_t'(1);
@@ -393,6 +381,24 @@ module sct_converge_core
     end
   end
 
+  // HELD GROUP
+  // The transfer's group, and the next PC of its lowest lane, are taken at accept to keep the
+  // group read off the resolve path. While the transfer waits, its warp's group can change only
+  // by its own resolve or a launch, which discards it, because a search result lands only on an
+  // empty group. A transfer accepted for a warp without a group is therefore dropped.
+  mask_t x_group_d;
+  mask_t x_lead_d;
+  word_t x_lead_pc_d;
+
+  always_comb begin
+    x_group_d = group_q[branch_warp_i];
+    x_lead_d = x_group_d & (~x_group_d + mask_t'(1));
+    x_lead_pc_d = '0;
+    for (int unsigned lane = 0; lane < THREADS; lane++) begin
+      if (x_lead_d[lane]) x_lead_pc_d = x_lead_pc_d | accept_next[lane];
+    end
+  end
+
   // NEXT STATE
   always_comb begin
     mask_t cand;
@@ -443,7 +449,7 @@ module sct_converge_core
       backward_d[xw] = x_count_new;
       unique case (x_fate)
         FATE_CONTINUE: begin
-          group_pc_d[xw] = x_lead_pc;
+          group_pc_d[xw] = x_lead_pc_q;
           if (x_kind_q == CTRL_CB_ADD) begin
             part_d[xw][x_barrier_q] = x_part | x_group;
           end
@@ -578,11 +584,15 @@ module sct_converge_core
 
   always_ff @(posedge clk_i) begin
     if (x_accept) begin
-      x_warp_q    <= branch_warp_i;
-      x_kind_q    <= branch_kind_i;
-      x_pc_q      <= branch_pc_i;
-      x_next_q    <= accept_next;
+      x_warp_q <= branch_warp_i;
+      x_kind_q <= branch_kind_i;
+      x_next_q <= accept_next;
+      for (int unsigned lane = 0; lane < THREADS; lane++) begin
+        x_back_q[lane] <= accept_next[lane] <= branch_pc_i;
+      end
       x_barrier_q <= BAR_W'(branch_barrier_i);
+      x_group_q   <= x_group_d;
+      x_lead_pc_q <= x_lead_pc_d;
     end
     if (x_issue || queue_issue) begin
       p1_warp_q  <= x_issue ? xw : queue_warp;
