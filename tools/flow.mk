@@ -67,6 +67,9 @@ ASAP7_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
+# The proof takes the macros from their Liberty models, not from the boxes file of the reference.
+# With the boxes file alone the synthesis stages name undefined cells, and eqcheck leaves them out.
+MACRO_LIBS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
 .PHONY: pnr
 
@@ -91,11 +94,11 @@ pnr-%:
 	  --ignore-assertions -o $(PNR_DIR)/$*/in/ref.v pkg/sct_cfg_small.sv -F sct_files.f -F sct_macros.f \
 	  > $(PNR_DIR)/$*/ref.log 2>&1 || { tail -5 $(PNR_DIR)/$*/ref.log; exit 1; }
 	@{ echo "input_paths:"; \
-	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "  - 'in/ref.v'"; \
+	   echo "  - 'in/routed.v'"; \
 	   echo "verilog_design1_top: 'sct_$*'"; \
 	   echo "verilog_design2_top: 'sct_$*'"; \
-	   echo "liberty_files: [$(foreach lib,$(ASAP7_LIBS),'$(lib)',) ]" | sed 's/, ]/]/'; \
+	   echo "liberty_files: [$(foreach lib,$(ASAP7_LIBS) $(MACRO_LIBS),'$(lib)',) ]" | sed 's/, ]/]/'; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
