@@ -177,6 +177,31 @@ about 36 cycles in the divider.
   the divide queue. The cycles in which the divider iterates are not counted, so a cycle in
   which a divide runs and a main-pipe beat is accepted counts once.
 
+Special function unit (``sct_sfu``)
+-----------------------------------
+
+Each partition has one SFU of four lanes. It takes an instruction's two beats into an input
+buffer and works through the warp in groups of four lanes, one group a cycle. The results are
+gathered in a warp-wide result register, and every instruction sends one writeback.
+
+- Only the groups that hold an active lane are issued, in increasing order, and group 7 is
+  always issued last because it closes the instruction. Groups 0 to 3 can issue before beat 1
+  arrives.
+- The approximate functions run in a pipeline of 16 stages in each lane, which takes a new group
+  every cycle. A group's result is written into the result register 16 cycles after the group
+  issues. An instruction whose only active group is group 7 therefore offers its writeback 18
+  cycles after its beat 1 is accepted, and one with all 32 lanes active 24 cycles after.
+- Divide and square root use four recurrence units, one per lane, which start together on one
+  group and keep it until all four are done. A unit spends one cycle on setup, 13 on the
+  recurrence and one on rounding. Such a group issues only when the approximate pipeline and
+  the units are empty, so results are written in issue order.
+- A queue of four entries holds each instruction from the issue of its last group until its
+  writeback. The last group waits while the queue is full, and writebacks leave in order.
+- The scheduler lets at most two collector units hold SFU instructions at once.
+- Every instruction reaches the SFU with at least one active lane. Its mask is the group of a
+  convergence redirect, which is never empty, and only memory instructions are replayed with
+  part of their lanes. The SFU picks its first group on this assumption.
+
 LSU input (``sct_lsu_in_if``)
 -----------------------------
 
@@ -222,13 +247,39 @@ Memory instructions (``sct_lsu_evt_if``)
 - ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
   refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
 - A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
-- Trapping lanes are reported by the LSU on its trap port. The instruction still retires once,
-  with the lanes that did not trap written back.
+- Trapping lanes are reported by the LSU on its trap port in the cycle the instruction's last
+  writeback is granted, so every LSU trap is reported when its instruction retires. It retires
+  once, with the lanes that did not trap written back, and gives one report: the lanes of its
+  first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
+  neither written back nor reported.
 - A lane that fails the misalignment or shared range check is done at its first pass through the
-  address stage. It is in that pass's fault report, never among a refusal's lanes, and it counts
-  as accepted for ``accept_valid``. A replay carries only lanes that passed both checks, and its
-  addresses are unchanged because the write-after-read hold keeps rs1, so a transfer with
-  ``replay`` set never fails a check.
+  address stage. It never reaches memory, is never among a refusal's lanes, and counts as
+  accepted for ``accept_valid``. The other lanes of the instruction go on to memory as usual. A
+  replay carries only lanes that passed both checks, and its addresses are unchanged because the
+  write-after-read hold keeps rs1, so a transfer with ``replay`` set never fails a check.
+- The failed lanes of the first pass wait for the retirement in the table that retires the
+  instruction:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Instruction
+       - Where the failed lanes wait
+     * - Global load
+       - its load table entry, in the error mask, with a flag that marks them as misaligned so
+         that the mask takes no access fault
+     * - Global atomic
+       - its atomic slot
+     * - Global store
+       - the warp's store error mask, with the same flag
+     * - Shared load, store or atomic
+       - a register beside shared memory, which holds one instruction at a time
+     * - No lane left to access
+       - the retirement that the check stage sends itself
+
+- The store error mask is kept per warp and follows the warp's write responses in order. A store
+  with misaligned lanes therefore waits in the check stage, before its first line, until its warp
+  has no write burst outstanding. This holds the LSU only for an instruction that traps.
 
 LSU and L1D (``sct_dmem_if``)
 -----------------------------
@@ -247,7 +298,7 @@ LSU and L1D (``sct_dmem_if``)
   ``fence_valid`` and ``fence_ready`` and end with ``fence_done``.
 - A FENCE, or the fence of an acquire atomic, waits for every write and atomic accepted before
   it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
-  open when it invalidates are marked stale: they do not install and take no merges.
+  open when it invalidates are marked stale (see below).
 - Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
   MSHR refusals are woken per freed pending-request entry and per miss-queue dequeue. Bank and
   port refusals are never raised: the LSU stalls instead while its load table, line tags,
@@ -256,8 +307,86 @@ LSU and L1D (``sct_dmem_if``)
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
   launched again.
 - Misalignment wins over the shared range check, and a lane has one cause. Load, store and
-  atomic faults are reported once per instruction with every faulting lane.
+  atomic faults are reported once per instruction with every faulting lane, unless the
+  instruction has misaligned lanes, which then make up its report.
 - The L1D fill buffer is a 4 x 32 x 256 RAM (four 64 x 256 macros).
+
+Stale MSHRs
+~~~~~~~~~~~
+
+The L1D has 32 MSHRs in both builds, a miss queue of 8 entries and 64 pending requests. It
+takes a fence only while no fence is running, so the next fence starts in the cycle after the
+previous one's invalidation at the earliest.
+
+The invalidation that ends a fence marks stale every MSHR that is busy at the start of its
+cycle. An MSHR allocated in that cycle, by a new miss or by the miss-queue head, stays fresh,
+because its AR leaves in a later cycle and reads the L2 after the fence. A request decided in
+that cycle sees the stale bits as the previous cycle left them, so a load miss may still merge
+into an MSHR that is being marked, and is answered by it. The fencing warp has no request in
+flight, so none of its loads is merged there. A stale MSHR:
+
+- still sends its AR, behind the same write and atomic holds as before;
+- answers the requests that merged into it before the invalidation, and frees and wakes
+  waiters as any other MSHR;
+- installs nothing and takes no further merges;
+- keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
+  frees;
+- counts among the MSHRs that a later fence waits for.
+
+A load miss to a line that has only a stale MSHR takes a second MSHR, or joins the miss queue
+when every MSHR is busy or the queue is not empty. A line has at most one fresh MSHR or queued
+miss, and at most one stale MSHR besides it, because the fence that could mark the fresh MSHR
+stale starts after the stale one was marked and waits for it to free.
+
+The two MSHRs of such a line have different ARIDs, and the AXI slave may serve reads of
+different IDs in any order. A fresh MSHR therefore holds its AR while a stale MSHR of its line
+lacks data. An MSHR lacks data from its allocation until its last R beat is written into the
+fill RAM, whatever the response of that beat, so an errored read ends the hold as a good one
+does. Without this hold, a thread whose first load of a word waits on the stale MSHR and whose
+second load hits the fresh MSHR's line could receive another core's newer value first and the
+older value second.
+
+The hold is taken from the line compare that the allocation already makes, so the MSHR lookup
+gains no search:
+
+- A miss that takes an MSHR at once records the index of the stale MSHR of its line that lacks
+  data. A miss that joins the queue records it in its queue entry.
+- In every cycle, each MSHR and each queue entry that holds a record checks whether the
+  recorded MSHR still lacks data, and drops the record if not. The queue head passes its record
+  to its MSHR only if it passes the same check in that cycle. A record written in the cycle of
+  the last beat is therefore dropped in the next cycle.
+- An MSHR frees two cycles after it stops lacking data at the earliest, so its index is never
+  allocated again before every record of it has been dropped.
+- The fresh MSHR may present its AR three cycles after the stale MSHR's last beat on the R
+  channel at the earliest.
+- A stale MSHR never carries the hold, because the fence that marked it waited for every older
+  stale MSHR to free. A held AR therefore waits only for ARs that are held for writes and
+  atomics. An accepted write or atomic waits for no MSHR and no fence, so no cycle of holds can
+  form.
+
+Any MSHR whose holds are clear may present its AR, the lowest index first, and data and
+instruction refills take turns when both wait. A held MSHR is no candidate, so it delays
+neither other MSHRs nor instruction refills. Without a stale MSHR no record is made, so the
+hold costs nothing in normal operation.
+
+Every AR hold of a data-cache refill is in this table. An instruction refill has none, and a
+presented AR stays on the channel until taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold
+     - Set at
+     - Released when
+   * - Writes (``hold_wr_q``)
+     - allocation, if an unanswered write is to the line
+     - every write accepted before the allocation is answered
+   * - Atomics (``hold_at_q``)
+     - allocation, if an unanswered atomic is to the line
+     - every atomic accepted before the allocation is answered
+   * - Stale MSHR (``hold_stale_q``)
+     - allocation, if a stale MSHR of the line lacks data
+     - that MSHR no longer lacks data
 
 Writeback and retire classes
 ----------------------------
