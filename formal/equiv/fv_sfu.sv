@@ -46,9 +46,9 @@ module fv_sfu
 
   // INPUT CONSTRAINT
   // An instruction never reaches the SFU with an empty lane mask. The equivalence check takes
-  // no assumptions, so an empty mask on beat 0 is replaced by lane 0 alone, which leaves every
-  // input that the pipe contract allows and no other.
-  assign empty_mask   = pipe_valid_i && !pipe_beat_i && pipe_mask_i == '0;
+  // no assumptions, so an empty mask on beat 0 out of reset is replaced by lane 0 alone, which
+  // leaves every input that the pipe contract allows and no other.
+  assign empty_mask   = rst_ni && pipe_valid_i && !pipe_beat_i && pipe_mask_i == '0;
   assign pipe_mask    = empty_mask ? lane_mask_t'(1) : pipe_mask_i;
 
   assign pipe.valid   = pipe_valid_i;
