@@ -2,9 +2,10 @@
 """Apply each mutant of the table that is in CI to a copy of the tree and run its test.
 
 A mutant is killed when its test fails or hits the cycle watchdog. A build error is not a
-kill. A survivor fails the run unless its note waives it or gives its equivalence proof, or
-the known-issues list names it as a survivor that still needs a test. Every survivor is
-counted, whichever of these holds.
+kill. A survivor fails the run unless its note waives it, or its note says it is equivalent and
+make equiv holds a proof job for it, or the known-issues list names it as a survivor that still
+needs a test. Every survivor is counted, whichever of these holds. The proof itself is run by
+make equiv, not here.
 """
 import argparse
 import concurrent.futures
@@ -22,6 +23,14 @@ import known_issues  # noqa: E402
 import run_top  # noqa: E402
 
 COPY = ["rtl", "dv", "Makefile", "tools"]
+
+
+def equiv_jobs():
+    """Mutant ids that make equiv proves equivalent."""
+    for line in (ROOT / "Makefile").read_text().splitlines():
+        if line.startswith("EQUIV_JOBS :="):
+            return {job.split(":")[0] for job in line.split(":=", 1)[1].split()}
+    sys.exit("mutants: EQUIV_JOBS not found in the Makefile")
 
 
 def run_test(tree, test, jobs, support):
@@ -139,27 +148,40 @@ def main():
         print("mutants: the unmutated tree fails tests of the table, so no mutant is run")
         return 1
 
-    counts = dict.fromkeys(("killed", "waived", "listed", "survived", "error"), 0)
+    proved = equiv_jobs()
+    contradicted = 0
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "listed", "survived", "error"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = pool.map(lambda row: run_mutant(row, build, args.jobs, support), rows)
         for row, (verdict, message) in zip(rows, results):
             name, note = row["id"], row["note"]
-            if verdict == "survived" and note.startswith(("waived:", "equivalent:")):
+            claims_equivalence = note.startswith("equivalent:")
+            if verdict == "killed" and claims_equivalence:
+                message += " (its note says it is equivalent, so the note or its proof is wrong)"
+                contradicted += 1
+            elif verdict == "survived" and claims_equivalence and name in proved:
+                verdict, message = "equivalent", f"survived, proved equivalent by make equiv ({note})"
+            elif verdict == "survived" and claims_equivalence:
+                message += "\nits note says it is equivalent, but make equiv has no proof job for it"
+            elif verdict == "survived" and note.startswith("waived:"):
                 verdict, message = "waived", f"survived, {note}"
             elif verdict == "survived" and name in listed:
                 verdict, message = "listed", f"survived {row['test']} (known issue: {listed[name]})"
             elif verdict == "killed" and name in listed:
                 message += " (listed as a known issue; remove it from the list)"
-            tag = {"killed": "KILLED", "waived": "SURVIVED", "listed": "SURVIVED", "survived": "SURVIVED",
-                   "error": "ERROR"}[verdict]
+            tag = {"killed": "KILLED", "equivalent": "PROVED", "waived": "SURVIVED", "listed": "SURVIVED",
+                   "survived": "SURVIVED", "error": "ERROR"}[verdict]
             print(f"{tag:<8} {name}: {message}", flush=True)
             counts[verdict] += 1
 
-    survivors = counts["waived"] + counts["listed"] + counts["survived"]
+    survivors = counts["equivalent"] + counts["waived"] + counts["listed"] + counts["survived"]
     print(f"mutants: {len(rows)} run, {counts['killed']} killed, {survivors} survived "
-          f"({counts['waived']} waived or equivalent, {counts['listed']} listed as known issues, "
-          f"{counts['survived']} neither), {counts['error']} could not run")
-    return 1 if counts["survived"] or counts["error"] else 0
+          f"({counts['equivalent']} proved equivalent, {counts['waived']} waived, "
+          f"{counts['listed']} listed as known issues, {counts['survived']} neither), "
+          f"{counts['error']} could not run")
+    if contradicted:
+        print(f"mutants: {contradicted} killed although noted as equivalent")
+    return 1 if counts["survived"] or counts["error"] or contradicted else 0
 
 
 if __name__ == "__main__":
