@@ -46,8 +46,10 @@ def main():
         code = subprocess.run(["eqy", "-f", "-j", args.jobs, "-d", str(build / args.mutant), str(config)],
                               cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
     text = log.read_text()
-    proved = code == 0 and "Successfully proved designs equivalent" in text
-    print(f"{args.mutant}: {'PROVED equivalent' if proved else 'NOT PROVED'} (eqy exit {code}, log {log})")
+    partitions = text.count("Successfully proved equivalence of partition")
+    proved = code == 0 and partitions > 0 and "Successfully proved designs equivalent" in text
+    verdict = f"PROVED equivalent, {partitions} partitions" if proved else "NOT PROVED"
+    print(f"{args.mutant}: {verdict} (eqy exit {code}, log {log})")
     return 0 if proved else 1
 
 
