@@ -160,7 +160,7 @@ def main():
                 message += " (its note says it is equivalent, so the note or its proof is wrong)"
                 contradicted += 1
             elif verdict == "survived" and claims_equivalence and name in proved:
-                verdict, message = "equivalent", f"survived, proved equivalent by make equiv ({note})"
+                verdict, message = "equivalent", f"survived {row['test']}, {note}"
             elif verdict == "survived" and claims_equivalence:
                 message += "\nits note says it is equivalent, but make equiv has no proof job for it"
             elif verdict == "survived" and note.startswith("waived:"):
