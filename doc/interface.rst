@@ -241,7 +241,9 @@ CTA are seen in the same cycle, the lower warp index wins. Other CTAs are not di
 Traps found before issue (illegal instruction or register, ECALL, EBREAK, fetch fault) are
 precise: nothing after the trapping instruction issues. Traps found later (misaligned jumps and
 accesses, shared range, access and atomic faults) are reported when the instruction retires, and
-instructions of the same warp issued in the meantime may still execute. Stores and atomics of
+instructions of the same warp issued in the meantime may still execute. Within one warp too,
+the first trap is the one whose instruction retires first, which need not be the oldest
+trapping instruction. Stores and atomics of
 the aborted CTA that issued before its abort reached the scheduler may or may not reach memory. The last trap is also held in the
 APB registers.
 
