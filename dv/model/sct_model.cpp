@@ -383,7 +383,10 @@ void Model::resolve_control(Warp& w, const Insn& insn, uint32_t pc, uint32_t gro
 }
 
 // TRAPS
-void Model::record_trap(Warp& w, uint32_t mask, uint32_t pc, uint8_t cause) {
+// A trap found at retirement lets younger instructions of the warp run on, so the model keeps
+// the warp going in lockstep. Which trap counts is left to retirement order. A misaligned jump
+// stops the warp, because no next group is specified for it.
+void Model::record_trap(Warp& w, uint32_t mask, uint32_t pc, uint8_t cause, bool at_issue) {
   Cta& cta = ctas[w.cta];
   TrapInfo trap;
   trap.cta = w.cta;
@@ -391,10 +394,31 @@ void Model::record_trap(Warp& w, uint32_t mask, uint32_t pc, uint8_t cause) {
   trap.mask = mask;
   trap.pc = pc;
   trap.cause = cause;
+  trap.at_issue = at_issue;
   cta.traps.push_back(trap);
   cta.trapped = true;
-  w.stopped = true;
-  if (!config.lockstep) abort_cta(w.cta);
+  bool runs_on = (config.lockstep || config.run_past_traps) && !at_issue && cause != CAUSE_FETCH_MISALIGNED;
+  if (!runs_on) w.stopped = true;
+  if (!config.lockstep && !config.run_past_traps) abort_cta(w.cta);
+}
+
+void Model::log_write(int cta, uint32_t addr, uint32_t value, int bytes) {
+  for (int i = 0; i < bytes; i++)
+    writes_[addr + static_cast<uint32_t>(i)].push_back(
+        ByteWrite{cta, mem.read8(addr + static_cast<uint32_t>(i)), static_cast<uint8_t>(value >> (8 * i))});
+}
+
+// Stores of an aborted CTA may or may not reach memory, so such a byte may hold the value that
+// any of them wrote or the one it replaced.
+bool Model::byte_allowed(uint32_t addr, uint8_t value) const {
+  if (mem.read8(addr) == value) return true;
+  auto it = writes_.find(addr);
+  if (it == writes_.end()) return false;
+  for (const ByteWrite& write : it->second) {
+    if (!ctas[static_cast<size_t>(write.cta)].trapped) continue;
+    if (write.before == value || write.value == value) return true;
+  }
+  return false;
 }
 
 void Model::abort_cta(int cta) {
@@ -446,7 +470,7 @@ uint8_t Model::issue_trap(int warp, uint32_t& trap_mask) {
 void Model::raise_issue_trap(int warp) {
   uint32_t mask;
   uint8_t cause = issue_trap(warp, mask);
-  record_trap(warps[warp], mask, warps[warp].conv.group_pc, cause);
+  record_trap(warps[warp], mask, warps[warp].conv.group_pc, cause, true);
 }
 
 // EXECUTION
@@ -694,8 +718,8 @@ ExecRecord Model::step(int warp) {
   w.retired++;
 
   if (rec.trap_mask != 0) {
-    record_trap(w, rec.trap_mask, pc, rec.trap_cause);
-    return rec;
+    record_trap(w, rec.trap_mask, pc, rec.trap_cause, false);
+    if (w.stopped) return rec;
   }
   if (control) {
     resolve_control(w, insn, pc, group, next, backward);
@@ -762,6 +786,7 @@ void Model::execute_memory(Warp& w, const Insn& insn, ExecRecord& rec) {
   for (int lane = 0; lane < kWarpSize; lane++) {
     if (!((group >> lane) & 1) || cause[lane] != 0) continue;
     if (is_store) {
+      log_write(w.cta, rec.addr[lane], rec.source[lane], static_cast<int>(bytes));
       mem.write(rec.addr[lane], rec.source[lane], static_cast<int>(bytes));
     } else if (is_atomic && !config.lockstep) {
       const AtomicRequest& request = rec.atomic[lane];
@@ -775,11 +800,13 @@ void Model::execute_memory(Warp& w, const Insn& insn, ExecRecord& rec) {
         bool success = it != reservations_.end() && it->second == request.addr;
         reservations_.erase(thread);
         if (success) {
+          log_write(w.cta, request.addr, request.data, 4);
           mem.write32(request.addr, request.data);
           clear_reservations(request.addr, thread);
         }
         rec.value[lane] = success ? 0 : 1;
       } else {
+        log_write(w.cta, request.addr, amo_apply(request.op, old, request.data), 4);
         mem.write32(request.addr, amo_apply(request.op, old, request.data));
         clear_reservations(request.addr, thread);
         rec.value[lane] = old;
@@ -937,6 +964,9 @@ bool Model::run_standalone(uint64_t max_steps, std::string& error) {
       }
     }
   }
+  // A warp left waiting on one that trapped ends with the abort of its CTA.
+  for (Cta& cta : ctas)
+    if (cta.trapped) abort_cta(static_cast<int>(&cta - ctas.data()));
   for (const Warp& w : warps) {
     if (!w.finished && !w.stopped) {
       error = "standalone run deadlocked: a warp has no group to run";

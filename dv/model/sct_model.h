@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <map>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "sct_decode.h"
@@ -70,6 +71,7 @@ struct ModelConfig {
   std::vector<AddrRange> atomic_errors;
   std::vector<AddrRange> racy;          // global words whose loads may see other threads' timing
   bool lockstep = false;                // values of atomics, racy loads and SFU approximations come from the core
+  bool run_past_traps = false;          // standalone: a warp runs on after a trap found at retirement
 };
 
 struct TrapInfo {
@@ -78,6 +80,14 @@ struct TrapInfo {
   uint32_t mask = 0;
   uint32_t pc = 0;
   uint8_t cause = 0;
+  bool at_issue = false;
+};
+
+// A global store byte, or a standalone atomic's, with the byte it replaced.
+struct ByteWrite {
+  int cta;
+  uint8_t before;
+  uint8_t value;
 };
 
 // How a destination lane's value is settled when the model cannot know it at issue.
@@ -147,7 +157,7 @@ struct Warp {
   bool has_alternative = false;
   ConvState alternative;  // outcome had the CTA-barrier release been seen before the last decision
   uint8_t fcsr = 0;
-  bool stopped = false;  // trapped, or its CTA aborted
+  bool stopped = false;  // precise or control trap, or its CTA aborted
   bool finished = false;
   uint64_t retired = 0;
 };
@@ -161,7 +171,7 @@ struct Cta {
   uint32_t bar_count = 0;
   uint32_t live = 0;
   bool trapped = false;
-  std::vector<TrapInfo> traps;  // every trap the model saw, the first one first
+  std::vector<TrapInfo> traps;  // every trap the model computed, in the order it computed them
   bool finished = false;        // all threads exited
   bool rejected = false;
   uint8_t reject_cause = 0;
@@ -197,6 +207,9 @@ class Model {
 
   void abort_cta(int cta);
 
+  // A final byte that differs from the model's may still come from a store of an aborted CTA.
+  bool byte_allowed(uint32_t addr, uint8_t value) const;
+
   std::vector<Warp> warps;
   std::vector<Cta> ctas;
   Memory& mem;
@@ -212,7 +225,8 @@ class Model {
                        const std::array<uint32_t, kWarpSize>& next, bool backward);
   void release_cta_barrier(Cta& cta);
   void check_cb_after_exit(ConvState& conv);
-  void record_trap(Warp& w, uint32_t mask, uint32_t pc, uint8_t cause);
+  void record_trap(Warp& w, uint32_t mask, uint32_t pc, uint8_t cause, bool at_issue);
+  void log_write(int cta, uint32_t addr, uint32_t value, int bytes);
   void exit_threads(Warp& w, uint32_t mask);
   void execute_memory(Warp& w, const Insn& insn, ExecRecord& rec);
   void execute_shared(Warp& w, const Insn& insn, ExecRecord& rec);
@@ -222,6 +236,7 @@ class Model {
   void clear_reservations(uint32_t word, uint32_t except_thread);
 
   std::map<uint32_t, uint32_t> reservations_;  // standalone LR/SC, thread to word
+  std::unordered_map<uint32_t, std::vector<ByteWrite>> writes_;  // byte address to every write, in order
 };
 
 // Approximations for the standalone runs and the error bounds that the core's SFU must meet.

@@ -218,8 +218,8 @@ class Checker {
   void cta_reported(uint64_t cycle, int cta, bool trapped);
   void finish(uint64_t cycle);
   void raise_pending_issue_traps(int cta);
-  // Stores of an aborted CTA may or may not reach memory.
-  bool stored_by_trapped_cta(uint32_t word) const;
+  // Checks a trap report against the model's traps of the CTA and their retirement; empty if it holds.
+  std::string check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const;
 
   uint64_t issued[2] = {0, 0};
   uint64_t pipe_issues[2][5] = {};
@@ -246,6 +246,13 @@ class Checker {
     uint32_t covered = 0;
     uint64_t serial = 0;
     uint64_t cycle = 0;
+    int trap = -1;  // index in its CTA's model traps
+  };
+  static constexpr uint64_t kNever = ~0ull;
+  // Cycles between which the trap's instruction retired, as far as the retire trace tells.
+  struct Retirement {
+    uint64_t earliest = kNever;
+    uint64_t latest = kNever;
   };
   struct SlotState {
     int warp = -1;
@@ -263,11 +270,16 @@ class Checker {
     bool after_trap = false;  // issued past its own trap
     uint64_t abort_cycle = 0;
     int no_result_inflight = 0;
+    // Retirements without a register name no instruction, so those since the list was last empty are counted.
+    std::vector<int> no_result_traps;
+    size_t no_result_retired = 0;
     std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
   };
 
   int bind(uint64_t cycle, int slot);
   void settle(uint64_t cycle, Pending& pending, int slot, int lane, uint32_t value);
+  void retire_no_result(uint64_t cycle, SlotState& s);
+  Retirement& retirement(int cta, int trap);
   int warp_slot(int part, int lwarp) const;
   uint32_t done_lanes(int warp) const;
 
@@ -283,7 +295,7 @@ class Checker {
   std::map<uint64_t, AtomicInstr> atomic_instr_;
   uint64_t serial_ = 0;
   std::vector<bool> warp_bound_;
-  std::map<uint32_t, int> stored_by_;  // word to the CTA of its last global store
+  std::map<std::pair<int, int>, Retirement> retired_traps_;  // CTA and trap index
 };
 
 }  // namespace sct

@@ -92,6 +92,8 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.aborted = false;
   s.after_trap = false;
   s.no_result_inflight = 0;
+  s.no_result_traps.clear();
+  s.no_result_retired = 0;
   s.memory_recent.clear();
 }
 
@@ -146,8 +148,8 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   if (warp < 0) return;
   Warp& w = model_.warps[static_cast<size_t>(warp)];
   if (w.stopped) {
-    // Instructions after a trap may issue until the abort arrives, but must have no effect: their
-    // writebacks are ignored, and final memory and the atomic port show any store or atomic.
+    // Instructions after a misaligned jump or an abort are not followed. Their writebacks are
+    // ignored, and final memory and the atomic port show any store or atomic.
     if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
       report_.fail(cycle, "issue on a warp that the model has stopped: " + where);
     s.after_trap = true;
@@ -177,6 +179,8 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
       report_.fail(cycle, "issue-time trap cause " + std::to_string(trap) + ", model expects " +
                               std::to_string(model_trap) + ": " + where);
     model_.raise_issue_trap(warp);
+    Retirement& seen = retirement(w.cta, static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1);
+    seen.earliest = seen.latest = cycle;
     return;
   }
   if (((fcsr >> 5) & 7) != ((w.fcsr >> 5) & 7u))
@@ -193,10 +197,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   if (rec.writes_rd && (!rd_we || rd != ((rec.rd_fp ? 32 : 0) | rec.rd)))
     report_.fail(cycle, "issued micro-op names destination " + std::to_string(rd) + ", model expects " +
                             std::to_string((rec.rd_fp ? 32 : 0) | rec.rd) + ": " + where);
-  if (rec.is_global_store) {
-    for (int lane = 0; lane < kWarpSize; lane++)
-      if (((rec.mask & ~rec.trap_mask) >> lane) & 1) stored_by_[rec.addr[static_cast<size_t>(lane)] & ~3u] = w.cta;
-  }
+  int trap_index = rec.trap_mask != 0 ? static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1 : -1;
   if (rec.is_memory) {
     s.memory_recent.push_back({pc, mask});
     if (s.memory_recent.size() > 4) s.memory_recent.pop_front();
@@ -218,8 +219,31 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     p.covered = 0;
     p.serial = serial;
     p.cycle = cycle;
+    p.trap = trap_index;
   } else {
     s.no_result_inflight++;
+    s.no_result_traps.push_back(trap_index);
+  }
+}
+
+Checker::Retirement& Checker::retirement(int cta, int trap) { return retired_traps_[{cta, trap}]; }
+
+// Each trapping instruction among those in flight may be the one that retired. All of them have
+// retired once as many retirements as instructions have been seen.
+void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
+  if (s.warp < 0) return;
+  int cta = model_.warps[static_cast<size_t>(s.warp)].cta;
+  s.no_result_retired++;
+  bool all = s.no_result_retired >= s.no_result_traps.size();
+  for (int trap : s.no_result_traps) {
+    if (trap < 0) continue;
+    Retirement& r = retirement(cta, trap);
+    if (r.earliest == kNever) r.earliest = cycle;
+    if (all && r.latest == kNever) r.latest = cycle;
+  }
+  if (all) {
+    s.no_result_traps.clear();
+    s.no_result_retired = 0;
   }
 }
 
@@ -295,6 +319,7 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
         report_.fail(cycle, "retirement on slot " + std::to_string(slot) + " with no instruction in flight");
     } else {
       s.no_result_inflight--;
+      retire_no_result(cycle, s);
     }
     return;
   }
@@ -331,6 +356,10 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
   if (fflags != rec.fflags)
     report_.fail(cycle, "fflags " + hex(fflags) + ", model expects " + hex(rec.fflags) + ": " + where);
   model_.clear_pending(rec.warp, fp, num);
+  if (p.trap >= 0) {
+    Retirement& r = retirement(model_.warps[static_cast<size_t>(rec.warp)].cta, p.trap);
+    r.earliest = r.latest = cycle;
+  }
   atomic_instr_.erase(p.serial);
   pending_.erase(it);
 }
@@ -386,9 +415,60 @@ void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
   }
 }
 
-bool Checker::stored_by_trapped_cta(uint32_t word) const {
-  auto it = stored_by_.find(word & ~3u);
-  return it != stored_by_.end() && model_.ctas[static_cast<size_t>(it->second)].trapped;
+// TRAP REPORT
+// The reported trap must be one the model computed, its instruction must have retired, and no
+// other trap of the CTA may have retired before it, nor in the same cycle in a lower warp. A
+// precise trap that the model raised only at the abort has no retirement seen, so it may be
+// reported but never rules another out.
+std::string Checker::check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const {
+  const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(cta)].traps;
+  std::vector<Retirement> seen(traps.size());
+  for (size_t i = 0; i < traps.size(); i++) {
+    auto it = retired_traps_.find({cta, static_cast<int>(i)});
+    if (it != retired_traps_.end()) seen[i] = it->second;
+    else if (traps[i].at_issue) seen[i].earliest = 0;
+  }
+  auto describe = [&](size_t i) {
+    const TrapInfo& t = traps[i];
+    std::string text = "warp " + std::to_string(t.warp_in_cta) + " mask " + hex(t.mask) + " pc " + hex(t.pc) +
+                       " cause " + std::to_string(t.cause);
+    return text;
+  };
+
+  size_t first = traps.size();
+  for (size_t i = 0; i < traps.size(); i++) {
+    if (seen[i].latest == kNever) continue;
+    if (first == traps.size() || seen[i].latest < seen[first].latest ||
+        (seen[i].latest == seen[first].latest && traps[i].warp_in_cta < traps[first].warp_in_cta))
+      first = i;
+  }
+  std::string expected = first < traps.size() ? ", first retired trap " + describe(first) + " by cycle " +
+                                                    std::to_string(seen[first].latest)
+                                              : "";
+  size_t retired = 0;
+  for (const Retirement& r : seen) retired += r.earliest != kNever ? 1 : 0;
+  std::printf("trap report of CTA %u checked against %zu model traps, %zu retired\n",
+              model_.ctas[static_cast<size_t>(cta)].launch.cta, traps.size(), retired);
+
+  size_t found = traps.size();
+  for (size_t i = 0; i < traps.size(); i++) {
+    const TrapInfo& t = traps[i];
+    if (static_cast<uint32_t>(t.warp_in_cta) != warp || t.mask != mask || t.pc != pc || t.cause != cause) continue;
+    if (found == traps.size() || seen[i].earliest < seen[found].earliest) found = i;
+  }
+  if (found == traps.size()) return "the model computed no such trap" + expected;
+  const Retirement& chosen = seen[found];
+  if (chosen.earliest == kNever) return "the trapping instruction had not retired" + expected;
+  for (size_t i = 0; i < traps.size(); i++) {
+    if (i == found || seen[i].latest == kNever) continue;
+    bool before = seen[i].latest < chosen.earliest;
+    bool same_cycle_lower = seen[i].latest == chosen.earliest && chosen.latest == chosen.earliest &&
+                            traps[i].warp_in_cta < traps[found].warp_in_cta;
+    if (before || same_cycle_lower)
+      return "trap " + describe(i) + " retired by cycle " + std::to_string(seen[i].latest) +
+             ", the reported one no earlier than cycle " + std::to_string(chosen.earliest);
+  }
+  return "";
 }
 
 void Checker::finish(uint64_t cycle) {

@@ -238,6 +238,7 @@ void Testbench::start_run() {
   config.atomic_errors = image_.atomic_errors;
   config.racy = image_.racy;
   config.lockstep = !opt_.ports_only;
+  config.run_past_traps = opt_.ports_only;
   model_ = std::make_unique<Model>(model_memory_, config);
   checker_ = std::make_unique<Checker>(*model_, report_, opt_, history_, kPartitions, kWarpsPerPartition);
   checker_->on_issue = [this](int slot, uint32_t pc) { perf_issue(slot, pc); };
@@ -686,16 +687,20 @@ void Testbench::on_done(uint32_t cta_value, uint32_t status, uint32_t warp, uint
   if (cta.rejected) {
     if (status != DONE_REJECT || cause != cta.reject_cause || warp != 0 || mask != 0 || pc != 0)
       report_.fail(cycle_, text + ": expected a rejection with cause " + std::to_string(cta.reject_cause));
+  } else if (cta.trapped && status != DONE_TRAP) {
+    report_.fail(cycle_, text + ": the model expects a trap report");
+  } else if (cta.trapped && !opt_.ports_only) {
+    std::string why = checker_->check_trap_report(track->model_cta, warp, mask, pc, cause);
+    if (!why.empty()) report_.fail(cycle_, text + ": " + why);
   } else if (cta.trapped) {
-    bool match = false;
-    for (const TrapInfo& t : cta.traps)
-      match = match || (status == DONE_TRAP && t.cause == cause && t.mask == mask && t.pc == pc &&
-                        static_cast<uint32_t>(t.warp_in_cta) == warp);
-    if (!match) {
-      const TrapInfo& t = cta.traps.front();
+    // Without probes the retirement order is not seen, so only a CTA with one trap is decided.
+    const TrapInfo& t = cta.traps.front();
+    if (cta.traps.size() > 1)
+      report_.fail(cycle_, text + ": ports only, the model computes " + std::to_string(cta.traps.size()) +
+                               " traps for this CTA and which one is first depends on retirement order");
+    else if (t.cause != cause || t.mask != mask || t.pc != pc || static_cast<uint32_t>(t.warp_in_cta) != warp)
       report_.fail(cycle_, text + ": model expects a trap in warp " + std::to_string(t.warp_in_cta) + " mask " +
                                hex(t.mask) + " pc " + hex(t.pc) + " cause " + std::to_string(t.cause));
-    }
   } else if (!cta.finished) {
     report_.fail(cycle_, text + ": the model has threads of this CTA still running");
   } else if (status != DONE_OK || warp != 0 || mask != 0 || pc != 0 || cause != 0) {
@@ -849,8 +854,10 @@ void Testbench::final_checks() {
       uint32_t want = model_memory_.read32(addr);
       words++;
       if (got == want) continue;
-      bool trapped_store = !opt_.ports_only && checker_->stored_by_trapped_cta(addr);
-      if ((history_.watched(addr) && history_.held(addr, got)) || trapped_store) {
+      bool aborted_stores = true;
+      for (uint32_t byte = 0; byte < 4; byte++)
+        aborted_stores = aborted_stores && model_->byte_allowed(addr + byte, static_cast<uint8_t>(got >> (8 * byte)));
+      if ((history_.watched(addr) && history_.held(addr, got)) || aborted_stores) {
         relaxed++;
         continue;
       }

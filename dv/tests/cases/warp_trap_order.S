@@ -39,4 +39,4 @@ bad:
 
   sct_rderr bad, bad + 128, 2
   sct_launch kernel, 0, 32, 32
-  sct_expect_done 0, 1, 7
+  sct_expect_done 0, 1, 5
