@@ -216,6 +216,8 @@ class Checker {
   void atomic(uint64_t cycle, const AtomicEvent& event);
   // Completion report of a CTA: checks that nothing of it is still in flight.
   void cta_reported(uint64_t cycle, int cta, bool trapped);
+  // Write response to a burst whose address was accepted in cycle address_cycle.
+  void write_response(uint32_t line, uint64_t address_cycle);
   void finish(uint64_t cycle);
   void raise_pending_issue_traps(int cta);
   // Checks a trap report against the model's traps of the CTA and their retirement; empty if it holds.
@@ -249,6 +251,13 @@ class Checker {
     int trap = -1;  // index in its CTA's model traps
   };
   static constexpr uint64_t kNever = ~0ull;
+  // In-flight instruction without a register result. A retirement on the trace does not name it.
+  struct NoResult {
+    int trap = -1;
+    uint64_t issued = 0;
+    std::vector<uint32_t> lines;  // lines of its write bursts still without a response
+    bool retired = false;
+  };
   // Cycles between which the trap's instruction retired, as far as the retire trace tells.
   struct Retirement {
     uint64_t earliest = kNever;
@@ -270,9 +279,8 @@ class Checker {
     bool after_trap = false;  // issued past its own trap
     uint64_t abort_cycle = 0;
     int no_result_inflight = 0;
-    // Retirements without a register name no instruction, so those since the list was last empty are counted.
-    std::vector<int> no_result_traps;
-    size_t no_result_retired = 0;
+    std::vector<NoResult> no_result;
+    size_t no_result_unknown = 0;  // retirements not tied to one instruction
     std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
   };
 

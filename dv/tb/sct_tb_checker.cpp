@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "sct_tb.h"
@@ -92,8 +93,8 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.aborted = false;
   s.after_trap = false;
   s.no_result_inflight = 0;
-  s.no_result_traps.clear();
-  s.no_result_retired = 0;
+  s.no_result.clear();
+  s.no_result_unknown = 0;
   s.memory_recent.clear();
 }
 
@@ -222,28 +223,72 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     p.trap = trap_index;
   } else {
     s.no_result_inflight++;
-    s.no_result_traps.push_back(trap_index);
+    NoResult entry;
+    entry.trap = trap_index;
+    entry.issued = cycle;
+    if (rec.is_global_store) {
+      for (int lane = 0; lane < kWarpSize; lane++) {
+        uint32_t addr = rec.addr[static_cast<size_t>(lane)];
+        if (!((rec.mask >> lane) & 1) || addr % rec.insn.size != 0) continue;
+        uint32_t line = addr & ~127u;
+        if (std::find(entry.lines.begin(), entry.lines.end(), line) == entry.lines.end()) entry.lines.push_back(line);
+      }
+    }
+    s.no_result.push_back(entry);
   }
 }
 
 Checker::Retirement& Checker::retirement(int cta, int trap) { return retired_traps_[{cta, trap}]; }
 
-// Each trapping instruction among those in flight may be the one that retired. All of them have
-// retired once as many retirements as instructions have been seen.
+// A global store cannot retire before every line it writes has had a write response since its
+// issue. When one in-flight instruction alone can have retired, and no earlier retirement is left
+// unnamed, the retirement is its own. Otherwise each possible one may have retired now, and all
+// have retired once the unnamed retirements match them in number.
 void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
   if (s.warp < 0) return;
   int cta = model_.warps[static_cast<size_t>(s.warp)].cta;
-  s.no_result_retired++;
-  bool all = s.no_result_retired >= s.no_result_traps.size();
-  for (int trap : s.no_result_traps) {
-    if (trap < 0) continue;
-    Retirement& r = retirement(cta, trap);
-    if (r.earliest == kNever) r.earliest = cycle;
-    if (all && r.latest == kNever) r.latest = cycle;
+  std::vector<NoResult*> possible;
+  size_t open = 0;
+  for (NoResult& entry : s.no_result) {
+    if (entry.retired) continue;
+    open++;
+    // A store dropped by the abort retires without the bursts of its dropped lanes.
+    if (entry.lines.empty() || s.aborted) possible.push_back(&entry);
   }
-  if (all) {
-    s.no_result_traps.clear();
-    s.no_result_retired = 0;
+  if (s.no_result_unknown == 0 && possible.size() == 1) {
+    NoResult& entry = *possible.front();
+    entry.retired = true;
+    open--;
+    if (entry.trap >= 0) {
+      Retirement& r = retirement(cta, entry.trap);
+      r.earliest = r.latest = cycle;
+    }
+  } else {
+    s.no_result_unknown++;
+    for (NoResult* entry : possible) {
+      if (entry->trap < 0) continue;
+      Retirement& r = retirement(cta, entry->trap);
+      if (r.earliest == kNever) r.earliest = cycle;
+    }
+  }
+  if (open > s.no_result_unknown) return;
+  for (NoResult& entry : s.no_result) {
+    if (entry.retired || entry.trap < 0) continue;
+    Retirement& r = retirement(cta, entry.trap);
+    if (r.earliest == kNever) r.earliest = cycle;
+    if (r.latest == kNever) r.latest = cycle;
+  }
+  s.no_result.clear();
+  s.no_result_unknown = 0;
+}
+
+void Checker::write_response(uint32_t line, uint64_t address_cycle) {
+  for (SlotState& s : slots_) {
+    for (NoResult& entry : s.no_result) {
+      if (entry.retired || entry.issued >= address_cycle) continue;
+      auto it = std::find(entry.lines.begin(), entry.lines.end(), line);
+      if (it != entry.lines.end()) entry.lines.erase(it);
+    }
   }
 }
 

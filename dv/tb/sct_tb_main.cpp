@@ -125,6 +125,7 @@ class Testbench {
   std::unique_ptr<AtomSlave> atom_;
   AxiPins axi_pins_;
   AtomPins atom_pins_;
+  std::deque<std::pair<uint32_t, uint64_t>> write_addresses_;  // line and cycle of each accepted AW
 
   uint64_t cycle_ = 0;
   uint64_t last_activity_ = 0;
@@ -244,6 +245,7 @@ void Testbench::start_run() {
   checker_->on_issue = [this](int slot, uint32_t pc) { perf_issue(slot, pc); };
   axi_->reset();
   atom_->reset();
+  write_addresses_.clear();
   phase_ = 0;
   launch_index_ = 0;
   phase_started_ = false;
@@ -422,6 +424,14 @@ void Testbench::sample() {
   // with rst_ni high, so a port may accept in the cycle after it.
   bool outputs_reset = in_reset && (rst_n_ || cycle_ > reset_asserted_cycle_);
   if (outputs_reset) check_reset_outputs();
+
+  // The memory model answers write bursts in the order of their addresses.
+  if (!in_reset && axi_pins_.aw_valid && axi_pins_.aw_ready)
+    write_addresses_.push_back({axi_pins_.aw_addr & ~127u, cycle_});
+  if (!in_reset && axi_pins_.b_valid && axi_pins_.b_ready && !write_addresses_.empty()) {
+    if (!opt_.ports_only) checker_->write_response(write_addresses_.front().first, write_addresses_.front().second);
+    write_addresses_.pop_front();
+  }
   uint64_t before = axi_->events + atom_->events;
   axi_->sample(axi_pins_, cycle_, in_reset);
   atom_->sample(atom_pins_, cycle_, in_reset);
