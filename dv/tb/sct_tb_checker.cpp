@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "sct_tb.h"
@@ -92,6 +93,8 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.aborted = false;
   s.after_trap = false;
   s.no_result_inflight = 0;
+  s.no_result.clear();
+  s.no_result_unknown = 0;
   s.memory_recent.clear();
 }
 
@@ -146,8 +149,8 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   if (warp < 0) return;
   Warp& w = model_.warps[static_cast<size_t>(warp)];
   if (w.stopped) {
-    // Instructions after a trap may issue until the abort arrives, but must have no effect: their
-    // writebacks are ignored, and final memory and the atomic port show any store or atomic.
+    // Instructions after a misaligned jump or an abort are not followed. Their writebacks are
+    // ignored, and final memory and the atomic port show any store or atomic.
     if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
       report_.fail(cycle, "issue on a warp that the model has stopped: " + where);
     s.after_trap = true;
@@ -177,6 +180,8 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
       report_.fail(cycle, "issue-time trap cause " + std::to_string(trap) + ", model expects " +
                               std::to_string(model_trap) + ": " + where);
     model_.raise_issue_trap(warp);
+    Retirement& seen = retirement(w.cta, static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1);
+    seen.earliest = seen.latest = cycle;
     return;
   }
   if (((fcsr >> 5) & 7) != ((w.fcsr >> 5) & 7u))
@@ -193,10 +198,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   if (rec.writes_rd && (!rd_we || rd != ((rec.rd_fp ? 32 : 0) | rec.rd)))
     report_.fail(cycle, "issued micro-op names destination " + std::to_string(rd) + ", model expects " +
                             std::to_string((rec.rd_fp ? 32 : 0) | rec.rd) + ": " + where);
-  if (rec.is_global_store) {
-    for (int lane = 0; lane < kWarpSize; lane++)
-      if (((rec.mask & ~rec.trap_mask) >> lane) & 1) stored_by_[rec.addr[static_cast<size_t>(lane)] & ~3u] = w.cta;
-  }
+  int trap_index = rec.trap_mask != 0 ? static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1 : -1;
   if (rec.is_memory) {
     s.memory_recent.push_back({pc, mask});
     if (s.memory_recent.size() > 4) s.memory_recent.pop_front();
@@ -218,8 +220,75 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     p.covered = 0;
     p.serial = serial;
     p.cycle = cycle;
+    p.trap = trap_index;
   } else {
     s.no_result_inflight++;
+    NoResult entry;
+    entry.trap = trap_index;
+    entry.issued = cycle;
+    if (rec.is_global_store) {
+      for (int lane = 0; lane < kWarpSize; lane++) {
+        uint32_t addr = rec.addr[static_cast<size_t>(lane)];
+        if (!((rec.mask >> lane) & 1) || addr % rec.insn.size != 0) continue;
+        uint32_t line = addr & ~127u;
+        if (std::find(entry.lines.begin(), entry.lines.end(), line) == entry.lines.end()) entry.lines.push_back(line);
+      }
+    }
+    s.no_result.push_back(entry);
+  }
+}
+
+Checker::Retirement& Checker::retirement(int cta, int trap) { return retired_traps_[{cta, trap}]; }
+
+// A global store cannot retire before every line it writes has had a write response since its
+// issue. When one in-flight instruction alone can have retired, and no earlier retirement is left
+// unnamed, the retirement is its own. Otherwise each possible one may have retired now, and all
+// have retired once the unnamed retirements match them in number.
+void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
+  if (s.warp < 0) return;
+  int cta = model_.warps[static_cast<size_t>(s.warp)].cta;
+  std::vector<NoResult*> possible;
+  size_t open = 0;
+  for (NoResult& entry : s.no_result) {
+    if (entry.retired) continue;
+    open++;
+    // A store dropped by the abort retires without the bursts of its dropped lanes.
+    if (entry.lines.empty() || s.aborted) possible.push_back(&entry);
+  }
+  if (s.no_result_unknown == 0 && possible.size() == 1) {
+    NoResult& entry = *possible.front();
+    entry.retired = true;
+    open--;
+    if (entry.trap >= 0) {
+      Retirement& r = retirement(cta, entry.trap);
+      r.earliest = r.latest = cycle;
+    }
+  } else {
+    s.no_result_unknown++;
+    for (NoResult* entry : possible) {
+      if (entry->trap < 0) continue;
+      Retirement& r = retirement(cta, entry->trap);
+      if (r.earliest == kNever) r.earliest = cycle;
+    }
+  }
+  if (open > s.no_result_unknown) return;
+  for (NoResult& entry : s.no_result) {
+    if (entry.retired || entry.trap < 0) continue;
+    Retirement& r = retirement(cta, entry.trap);
+    if (r.earliest == kNever) r.earliest = cycle;
+    if (r.latest == kNever) r.latest = cycle;
+  }
+  s.no_result.clear();
+  s.no_result_unknown = 0;
+}
+
+void Checker::write_response(uint32_t line, uint64_t address_cycle) {
+  for (SlotState& s : slots_) {
+    for (NoResult& entry : s.no_result) {
+      if (entry.retired || entry.issued >= address_cycle) continue;
+      auto it = std::find(entry.lines.begin(), entry.lines.end(), line);
+      if (it != entry.lines.end()) entry.lines.erase(it);
+    }
   }
 }
 
@@ -295,6 +364,7 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
         report_.fail(cycle, "retirement on slot " + std::to_string(slot) + " with no instruction in flight");
     } else {
       s.no_result_inflight--;
+      retire_no_result(cycle, s);
     }
     return;
   }
@@ -331,6 +401,10 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
   if (fflags != rec.fflags)
     report_.fail(cycle, "fflags " + hex(fflags) + ", model expects " + hex(rec.fflags) + ": " + where);
   model_.clear_pending(rec.warp, fp, num);
+  if (p.trap >= 0) {
+    Retirement& r = retirement(model_.warps[static_cast<size_t>(rec.warp)].cta, p.trap);
+    r.earliest = r.latest = cycle;
+  }
   atomic_instr_.erase(p.serial);
   pending_.erase(it);
 }
@@ -386,9 +460,60 @@ void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
   }
 }
 
-bool Checker::stored_by_trapped_cta(uint32_t word) const {
-  auto it = stored_by_.find(word & ~3u);
-  return it != stored_by_.end() && model_.ctas[static_cast<size_t>(it->second)].trapped;
+// TRAP REPORT
+// The reported trap must be one the model computed, its instruction must have retired, and no
+// other trap of the CTA may have retired before it, nor in the same cycle in a lower warp. A
+// precise trap that the model raised only at the abort has no retirement seen, so it may be
+// reported but never rules another out.
+std::string Checker::check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const {
+  const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(cta)].traps;
+  std::vector<Retirement> seen(traps.size());
+  for (size_t i = 0; i < traps.size(); i++) {
+    auto it = retired_traps_.find({cta, static_cast<int>(i)});
+    if (it != retired_traps_.end()) seen[i] = it->second;
+    else if (traps[i].at_issue) seen[i].earliest = 0;
+  }
+  auto describe = [&](size_t i) {
+    const TrapInfo& t = traps[i];
+    std::string text = "warp " + std::to_string(t.warp_in_cta) + " mask " + hex(t.mask) + " pc " + hex(t.pc) +
+                       " cause " + std::to_string(t.cause);
+    return text;
+  };
+
+  size_t first = traps.size();
+  for (size_t i = 0; i < traps.size(); i++) {
+    if (seen[i].latest == kNever) continue;
+    if (first == traps.size() || seen[i].latest < seen[first].latest ||
+        (seen[i].latest == seen[first].latest && traps[i].warp_in_cta < traps[first].warp_in_cta))
+      first = i;
+  }
+  std::string expected = first < traps.size() ? ", first retired trap " + describe(first) + " by cycle " +
+                                                    std::to_string(seen[first].latest)
+                                              : "";
+  size_t retired = 0;
+  for (const Retirement& r : seen) retired += r.earliest != kNever ? 1 : 0;
+  std::printf("trap report of CTA %u checked against %zu model traps, %zu retired\n",
+              model_.ctas[static_cast<size_t>(cta)].launch.cta, traps.size(), retired);
+
+  size_t found = traps.size();
+  for (size_t i = 0; i < traps.size(); i++) {
+    const TrapInfo& t = traps[i];
+    if (static_cast<uint32_t>(t.warp_in_cta) != warp || t.mask != mask || t.pc != pc || t.cause != cause) continue;
+    if (found == traps.size() || seen[i].earliest < seen[found].earliest) found = i;
+  }
+  if (found == traps.size()) return "the model computed no such trap" + expected;
+  const Retirement& chosen = seen[found];
+  if (chosen.earliest == kNever) return "the trapping instruction had not retired" + expected;
+  for (size_t i = 0; i < traps.size(); i++) {
+    if (i == found || seen[i].latest == kNever) continue;
+    bool before = seen[i].latest < chosen.earliest;
+    bool same_cycle_lower = seen[i].latest == chosen.earliest && chosen.latest == chosen.earliest &&
+                            traps[i].warp_in_cta < traps[found].warp_in_cta;
+    if (before || same_cycle_lower)
+      return "trap " + describe(i) + " retired by cycle " + std::to_string(seen[i].latest) +
+             ", the reported one no earlier than cycle " + std::to_string(chosen.earliest);
+  }
+  return "";
 }
 
 void Checker::finish(uint64_t cycle) {
