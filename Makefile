@@ -32,7 +32,7 @@ include tools/flow.mk
 
 all: ci
 
-ci: lint test elab formal coverage mutants
+ci: lint test elab formal coverage equiv mutants
 
 # LINT
 lint: lint-verilator lint-slang
