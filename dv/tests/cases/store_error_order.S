@@ -2,7 +2,8 @@
 
 // Warp 0 stores a line whose write response is SLVERR, then at once a store with lanes 3 and 9
 // misaligned and the other lanes aligned in a clean line. The first store's response comes back
-// long after the second store reaches the LSU, so the CTA must report cause 8 on the first store.
+// long after the second store reaches the LSU. Which of the two traps is reported follows their
+// retirement order, which the harness sees.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -23,8 +24,8 @@ kernel:
   sw a0, 0(s1)
   exit
 
-  // The second store writes each lane's index, which its line already holds, because stores
-  // after a warp's trap must leave memory as the model has it.
+  // The second store writes each lane's index, which its line already holds, so memory is the
+  // same whether or not it lands after the trap.
   .data
   .align 7
 target:
