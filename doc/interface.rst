@@ -650,7 +650,8 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
    * - 0x000
      - ID
      - RO
-     - [31:16] 0x5C7A, [15:8] version 1, [7:4] build (0 Small, 1 Large), [3:0] partitions
+     - [31:16] 0x5C7A, [15:12] major and [11:8] minor release (1 and 0 for release 1.0),
+       [7:4] build (0 Small, 1 Large), [3:0] partitions
    * - 0x004
      - CTRL
      - RW

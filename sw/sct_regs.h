@@ -35,7 +35,8 @@
 /* ID fields */
 #define SCT_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)
 #define SCT_ID_MAGIC_VALUE     0x5C7Au
-#define SCT_ID_VERSION(v)      (((v) >> 8) & 0xFFu)
+#define SCT_ID_MAJOR(v)        (((v) >> 12) & 0xFu)
+#define SCT_ID_MINOR(v)        (((v) >> 8) & 0xFu)
 #define SCT_ID_BUILD(v)        (((v) >> 4) & 0xFu)
 #define SCT_ID_PARTITIONS(v)   ((v) & 0xFu)
 

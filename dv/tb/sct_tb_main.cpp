@@ -273,7 +273,7 @@ void Testbench::apb(bool write, uint32_t addr, uint32_t data, std::function<void
 
 // APB CHECKS
 void Testbench::queue_initial_register_checks() {
-  uint32_t id = 0x5C7A0000u | (1u << 8) | (kBuildId << 4) | static_cast<uint32_t>(kPartitions);
+  uint32_t id = 0x5C7A0000u | (1u << 12) | (0u << 8) | (kBuildId << 4) | static_cast<uint32_t>(kPartitions);
   apb(false, kRegId, 0, [this, id](uint32_t value, bool error) {
     if (value != id || error) report_.fail(cycle_, "ID reads " + hex(value) + ", expected " + hex(id));
   });

@@ -38,7 +38,7 @@ module sct_regs
   localparam logic [9:0] ADDR_COUNTER_BASE = 10'h040;  // byte offset 0x100
 
   localparam logic [15:0] ID_MAGIC = 16'h5C7A;
-  localparam logic [7:0] ID_VERSION = 8'd1;
+  localparam logic [7:0] ID_VERSION = 8'h10;  // release 1.0
   localparam logic [15:0] YIELD_LIMIT_RESET = 16'd64;
 
   // Counter index, in address order from 0x100.
