@@ -525,10 +525,10 @@ module sct_lsu
   ) u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .gen_i         (gen_q),
+      .init_valid_i  (warp_ctl.init_valid),
+      .init_warp_i   (warp_ctl.init_warp),
       .alloc_i       (lit_alloc),
       .alloc_inst_i  (addr_inst_q),
-      .alloc_gen_i   (gen_q[addr_inst_q.warp]),
       .alloc_addr_i  (addr_q),
       .alloc_mis_i   (addr_mis),
       .lit_free_o    (lit_free),

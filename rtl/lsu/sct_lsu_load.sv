@@ -7,9 +7,10 @@ module sct_lsu_load
     parameter  int unsigned ENTRIES = 64,
     localparam int unsigned LIT_W   = $clog2(ENTRIES)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input gen_t gen_i [NUM_WARPS],
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     init_valid_i,
+    input warp_id_t init_warp_i,
 
     // INSTRUCTION ENTRY
     input  logic                   alloc_i,
@@ -17,7 +18,6 @@ module sct_lsu_load
     /* verilator lint_off UNUSEDSIGNAL */
     input  lsu_inst_t              alloc_inst_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gen_t                   alloc_gen_i,
     input  warp_data_t             alloc_addr_i,
     input  lane_mask_t             alloc_mis_i,   // misaligned lanes of the first pass
     output logic                   lit_free_o,
@@ -62,7 +62,6 @@ module sct_lsu_load
   warp_id_t                 lit_warp_q                        [ENTRIES];
   lwarp_id_t                lit_lwarp_q                       [ENTRIES];
   logic       [ PART_W-1:0] lit_part_q                        [ENTRIES];
-  gen_t                     lit_gen_q                         [ENTRIES];
   reg_t                     lit_rd_q                          [ENTRIES];
   logic       [ENTRIES-1:0] lit_rd_we_q;
   mem_size_e                lit_size_q                        [ENTRIES];
@@ -72,6 +71,8 @@ module sct_lsu_load
   lane_mask_t               lit_err_q                         [ENTRIES];
   // A set lit_mis_q marks lit_err_q as holding the misaligned lanes of the first pass.
   logic       [ENTRIES-1:0] lit_mis_q;
+  // A set lit_relaunch_q marks an entry whose warp has launched again.
+  logic       [ENTRIES-1:0] lit_relaunch_q;
   logic       [ENTRIES-1:0] lit_stale;
 
   always_comb begin
@@ -81,7 +82,25 @@ module sct_lsu_load
       if (!lit_valid_q[e]) lit_idx_o = lit_idx_t'(e);
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      lit_stale[e] = lit_valid_q[e] && (lit_gen_q[e] != gen_i[lit_warp_q[e]]);
+      lit_stale[e] = lit_valid_q[e] && lit_relaunch_q[e];
+    end
+  end
+
+  // RELAUNCH FLAGS
+  // Each entry marks its own warp's relaunch, so the stale check is a register rather than a
+  // generation lookup, which would sit ahead of the writeback grant and the request stage.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lit_relaunch_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (init_valid_i && lit_valid_q[e] && (lit_warp_q[e] == init_warp_i)) begin
+          lit_relaunch_q[e] <= 1'b1;
+        end
+      end
+      if (alloc_i) begin
+        lit_relaunch_q[lit_idx_o] <= init_valid_i && (alloc_inst_i.warp == init_warp_i);
+      end
     end
   end
 
@@ -299,7 +318,6 @@ module sct_lsu_load
       lit_warp_q[lit_idx_o]  <= alloc_inst_i.warp;
       lit_lwarp_q[lit_idx_o] <= alloc_inst_i.lwarp;
       lit_part_q[lit_idx_o]  <= alloc_inst_i.part;
-      lit_gen_q[lit_idx_o]   <= alloc_gen_i;
       lit_rd_q[lit_idx_o]    <= alloc_inst_i.rd;
       lit_rd_we_q[lit_idx_o] <= alloc_inst_i.rd_we;
       lit_size_q[lit_idx_o]  <= alloc_inst_i.mem.size;
