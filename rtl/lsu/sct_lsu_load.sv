@@ -246,25 +246,17 @@ module sct_lsu_load
   // DROPPED INSTRUCTIONS
   // An entry whose remaining lanes were dropped retires here once its accepted lines are back.
   logic     [ENTRIES-1:0] drained;
-  logic     [ENTRIES-1:0] drained_lower;
-  logic     [ENTRIES-1:0] drained_pick;
   lit_idx_t               drained_idx;
   logic                   drained_go;
   lit_idx_t               out_idx;
 
-  // The lowest drained entry is found by a prefix OR and encoded by OR trees, because a
-  // priority chain across the table sits ahead of the writeback grant and the request stage.
   always_comb begin
+    drained_idx = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       drained[e] = lit_valid_q[e] && lit_acc_q[e] && (lit_pend_q[e] == '0) && !lit_stale[e];
     end
-    for (int e = 0; e < ENTRIES; e++) begin
-      drained_lower[e] = |(drained & ((ENTRIES'(1) << e) - ENTRIES'(1)));
-    end
-    drained_pick = drained & ~drained_lower;
-    drained_idx  = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (drained_pick[e]) drained_idx = drained_idx | lit_idx_t'(e);
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (drained[e]) drained_idx = lit_idx_t'(e);
     end
   end
 
