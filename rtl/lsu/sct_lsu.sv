@@ -557,10 +557,10 @@ module sct_lsu
   ) u_atom (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .init_valid_i(warp_ctl.init_valid),
-      .init_warp_i(warp_ctl.init_warp),
+      .gen_i(gen_q),
       .alloc_i(slot_alloc),
       .alloc_inst_i(addr_inst_q),
+      .alloc_gen_i(gen_q[addr_inst_q.warp]),
       .alloc_mis_i(addr_mis),
       .slot_free_o(slot_free),
       .slot_idx_o(slot_idx),

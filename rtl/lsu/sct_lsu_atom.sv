@@ -7,10 +7,9 @@ module sct_lsu_atom
     parameter  int unsigned SLOTS  = 4,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input logic     init_valid_i,
-    input warp_id_t init_warp_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input gen_t gen_i [NUM_WARPS],
 
     // INSTRUCTION ENTRY
     input  logic                    alloc_i,
@@ -18,6 +17,7 @@ module sct_lsu_atom
     /* verilator lint_off UNUSEDSIGNAL */
     input  lsu_inst_t               alloc_inst_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  gen_t                    alloc_gen_i,
     input  lane_mask_t              alloc_mis_i,   // misaligned lanes of the first pass
     output logic                    slot_free_o,
     output logic       [SLOT_W-1:0] slot_idx_o,
@@ -72,13 +72,12 @@ module sct_lsu_atom
   warp_id_t                warp_q                                        [SLOTS];
   lwarp_id_t               lwarp_q                                       [SLOTS];
   logic       [PART_W-1:0] part_q                                        [SLOTS];
+  gen_t                    gen_q                                         [SLOTS];
   reg_t                    rd_q                                          [SLOTS];
   logic       [ SLOTS-1:0] rd_we_q;
   word_t                   pc_q                                          [SLOTS];
   logic       [ SLOTS-1:0] aq_q;
   aq_state_e               aq_state_q                                    [SLOTS];
-  // A set relaunch_q marks a slot whose warp has launched again.
-  logic       [ SLOTS-1:0] relaunch_q;
 
   logic       [ SLOTS-1:0] stale;
   logic       [ SLOTS-1:0] back;  // every accepted lane has its response
@@ -93,7 +92,7 @@ module sct_lsu_atom
       if (!valid_q[s]) slot_idx_o = SLOT_W'(s);
     end
     for (int s = 0; s < SLOTS; s++) begin
-      stale[s] = valid_q[s] && relaunch_q[s];
+      stale[s] = valid_q[s] && (gen_q[s] != gen_i[warp_q[s]]);
       back[s] = valid_q[s] && (done_q[s] == expect_q[s]);
       want_fence[s] = back[s] && acc_q[s] && !stale[s] && aq_q[s] && (aq_state_q[s] == AQ_NONE);
       ready[s] = back[s] && acc_q[s] && !stale[s] && (!aq_q[s] || (aq_state_q[s] == AQ_DONE));
@@ -134,19 +133,6 @@ module sct_lsu_atom
     end
   end
 
-  // RELAUNCH FLAGS
-  // A flag per slot keeps the warp's generation lookup off the writeback grant.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      relaunch_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (init_valid_i && valid_q[s] && (warp_q[s] == init_warp_i)) relaunch_q[s] <= 1'b1;
-      end
-      if (alloc_i) relaunch_q[slot_idx_o] <= init_valid_i && (alloc_inst_i.warp == init_warp_i);
-    end
-  end
-
   logic [SLOT_W-1:0] at_slot;
 
   assign at_slot = SLOT_W'(at_tag_i);
@@ -182,6 +168,7 @@ module sct_lsu_atom
       warp_q[slot_idx_o]   <= alloc_inst_i.warp;
       lwarp_q[slot_idx_o]  <= alloc_inst_i.lwarp;
       part_q[slot_idx_o]   <= alloc_inst_i.part;
+      gen_q[slot_idx_o]    <= alloc_gen_i;
       rd_q[slot_idx_o]     <= alloc_inst_i.rd;
       rd_we_q[slot_idx_o]  <= alloc_inst_i.rd_we;
       pc_q[slot_idx_o]     <= alloc_inst_i.pc;
