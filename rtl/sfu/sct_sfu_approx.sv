@@ -24,7 +24,8 @@ module sct_sfu_approx
   localparam int unsigned COEF_FRAC = 31;
   localparam int unsigned LIN_W = C1_W + DX_W + 1;
   localparam int unsigned QUAD_W = C2_W + 2 * DQ_W + 1;
-  localparam int unsigned DX_LO_W = DX_W / 2;  // offset bits of the low linear product
+  localparam int unsigned DX_PIECE_W = 7;  // offset bits of the low and middle linear products
+  localparam int unsigned DX_HI_W = DX_W - 2 * DX_PIECE_W;
   localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
   localparam int unsigned TURN_K_W = PROD_W - MANT_W;
   localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the low turns product
@@ -389,12 +390,14 @@ module sct_sfu_approx
   end
 
   // STAGE 6: PARTIAL PRODUCTS
-  // Each product is taken in two halves of the offset or its square and summed in the next
-  // stage, so that no stage holds a whole 28 x 23 or 20 x 33 multiply.
+  // The linear product is taken in three pieces of the offset and the quadratic one in two
+  // halves of the square, all summed in the next stage, so that no stage holds a whole 28 x 23
+  // or 20 x 33 multiply. Two offset halves left the final carry chain too long for the cycle.
   side_t side6_q;
   logic signed [C0_W-1:0] s6_c0_q;
-  logic signed [C1_W+DX_LO_W:0] s6_linear_high_q;
-  logic signed [C1_W+DX_LO_W:0] s6_linear_low_q;
+  logic signed [C1_W+DX_HI_W:0] s6_linear_high_q;
+  logic signed [C1_W+DX_PIECE_W:0] s6_linear_middle_q;
+  logic signed [C1_W+DX_PIECE_W:0] s6_linear_low_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_high_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_low_q;
   logic s6_peak_q;
@@ -407,8 +410,9 @@ module sct_sfu_approx
     if (advance_i) begin
       side6_q <= side5_q;
       s6_c0_q <= s5_c0_q;
-      s6_linear_high_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_W-1:DX_LO_W]});
-      s6_linear_low_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_LO_W-1:0]});
+      s6_linear_high_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_W-1:2*DX_PIECE_W]});
+      s6_linear_middle_q <= s5_c1_q * $signed({1'b0, s5_offset_q[2*DX_PIECE_W-1:DX_PIECE_W]});
+      s6_linear_low_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_PIECE_W-1:0]});
       s6_quadratic_high_q <= s5_c2_q * $signed({1'b0, s5_square_q[2*DQ_W-1:DQ_LO_W]});
       s6_quadratic_low_q <= s5_c2_q * $signed({1'b0, s5_square_q[DQ_LO_W-1:0]});
       s6_peak_q <= s5_peak_q;
@@ -424,7 +428,8 @@ module sct_sfu_approx
   logic signed [QUAD_W-1:0] quadratic;
 
   always_comb begin
-    linear = (LIN_W'(s6_linear_high_q) <<< DX_LO_W) + LIN_W'(s6_linear_low_q);
+    linear = (LIN_W'(s6_linear_high_q) <<< (2 * DX_PIECE_W)) +
+        (LIN_W'(s6_linear_middle_q) <<< DX_PIECE_W) + LIN_W'(s6_linear_low_q);
     quadratic = (QUAD_W'(s6_quadratic_high_q) <<< DQ_LO_W) + QUAD_W'(s6_quadratic_low_q);
   end
 
