@@ -107,19 +107,24 @@ equiv:
 	done
 
 # PROTOCOL MODELS (outside CI)
-# The message model also runs with two MSHRs, the smallest size with a stale and a fresh MSHR
-# of one line.
+# Both models also run with two MSHRs, the smallest size with a stale and a fresh MSHR of one
+# line. The pipeline model then needs a third line and a fourth pending request to reach a
+# fresh MSHR's AR held behind a stale one (about 2 million states).
 model:
 	@mkdir -p $(BUILD)/model
 	@sed 's/^  MSHRS: 1;/  MSHRS: 2;/' model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_two_mshrs.m
+	@sed -e 's/^  MSHRS: 1;/  MSHRS: 2;/' -e 's/^  LINES: 2; /  LINES: 3; /' -e 's/^  PRT: 3; /  PRT: 4; /' \
+	  model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_two_mshrs.m
 	@grep -q '^  MSHRS: 2;' $(BUILD)/model/sct_mem_msg_two_mshrs.m || { echo "model: MSHRS not found"; exit 1; }
-	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m; do \
+	@test $$(grep -c -e '^  MSHRS: 2;' -e '^  LINES: 3; ' -e '^  PRT: 4; ' $(BUILD)/model/sct_l1d_pipe_two_mshrs.m) = 3 \
+	  || { echo "model: MSHRS, LINES or PRT not found in the pipeline model"; exit 1; }
+	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m $(BUILD)/model/sct_l1d_pipe_two_mshrs.m; do \
 	  n=$$(basename $$m .m); \
 	  $(RUMUR) --deadlock-detection stuttering --pack-state off --threads $(JOBS) \
 	    --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  echo "model $$n"; \
-	  timeout 300 $(BUILD)/model/$$n || exit 1; \
+	  timeout 900 $(BUILD)/model/$$n || exit 1; \
 	done
 
 clean:

@@ -144,8 +144,8 @@ Sizes and results
 
 Every configuration has two warps of one thread, one word per line, a write tracker of one
 entry, one atomic in flight, a fence queue of four entries and one write by another core. The
-default configuration is the one in the files. ``make model`` runs the two defaults and the
-message model with two MSHRs.
+default configuration is the one in the files. ``make model`` runs the two defaults and both
+models with two MSHRs.
 
 .. list-table::
    :header-rows: 1
@@ -202,7 +202,7 @@ so the default runs explore the same states as before it. Without the hold
 threads on an 8-thread machine shared with other jobs (load average 11 to 22), so they vary
 between runs.
 The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
-so the default was cut to two lines and the three-line runs are made by hand. The two-MSHR
+so the default was cut to two lines and the three-line run with one MSHR is made by hand. The two-MSHR
 configurations set ``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``,
 because with two lines and two MSHRs no miss is ever queued.
 Each run was made with these commands, from the repository root:
