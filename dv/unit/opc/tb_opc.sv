@@ -11,6 +11,11 @@ module tb_opc;
   localparam int unsigned COLLECT_LIMIT = 400;
   localparam int unsigned STALL_CYCLES = 1500;
   localparam int unsigned DRAIN_LIMIT = 5000;
+  localparam int unsigned PRESS_CYCLES = 1200;
+  localparam int unsigned PRESS_WARP = 0;
+  localparam int unsigned PRESS_BANK = 1;
+  localparam int unsigned SFU_UNITS = 2;  // the scheduler's caps on units per pipe
+  localparam int unsigned LSU_UNITS = 3;
 
   // CLOCK AND RESET
   logic clk;
@@ -187,6 +192,13 @@ module tb_opc;
   int         init_base;
   int         init_granules;
   lane_mask_t init_mask;
+
+  // PIPE PRESSURE
+  bit         press_on;
+  int         press_pipe;
+  bit         press_reads;
+  int         press_moves;
+  int         press_longest;
 
   // STATISTICS
   int         errors;
@@ -386,6 +398,56 @@ module tb_opc;
     return r;
   endfunction
 
+  // Registers of warp PRESS_WARP in bank PRESS_BANK, four rows of its own for each unit, so
+  // that no read of one unit is shared with another.
+  function automatic reg_t press_reg(int cu, int k);
+    reg_t r;
+    r.fp  = 1'(k >> 1);
+    r.num = 5'(8 * cu + 4 * (k & 1) + ((PRESS_BANK - PRESS_WARP) & 3));
+    return r;
+  endfunction
+
+  // No result, so writebacks never take a bank from the reads.
+  function automatic inst_t press_inst(int cu, int pipe, bit reads);
+    inst_t in;
+    in = blank_inst();
+    in.warp = lwarp_id_t'(PRESS_WARP);
+    in.uop = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    in.pipe = pipe;
+    in.uop.pipe = pipe_e'(pipe);
+    in.uop.trap = CAUSE_NONE;
+    in.uop.rd_we = 1'b0;
+    in.uop.rs1_re = 1'b0;
+    in.uop.rs2_re = 1'b0;
+    in.uop.rs3_re = 1'b0;
+    if (reads) begin
+      reg_t picks[$];
+      int   skip;
+      skip = $urandom_range(3);
+      for (int k = 0; k < 4; k++) begin
+        if (k != skip) picks.push_back(press_reg(cu, k));
+      end
+      picks.shuffle();
+      in.uop.rs1 = picks[0];
+      in.uop.rs2 = picks[1];
+      in.uop.rs3 = picks[2];
+      in.uop.rs1_re = 1'b1;
+      in.uop.rs2_re = 1'b1;
+      in.uop.rs3_re = pipe == 1;
+    end
+    in.mask = launch[PRESS_WARP];
+    in.replay = 1'($urandom_range(1));
+    in.fcsr = 8'($urandom());
+    in.rclass = retire_class_e'($urandom_range(3));
+    in.fflags = 5'($urandom());
+    in.fcsr_we = 1'($urandom_range(1));
+    in.new_fcsr = 8'($urandom());
+    in.whole = 1'b1;
+    in.chunks = 1;
+    in.chunk[0] = in.mask;
+    return in;
+  endfunction
+
   task automatic clear_state();
     insts.delete();
     exp_a.delete();
@@ -417,6 +479,7 @@ module tb_opc;
     issuing = 1'b0;
     init_on = 1'b0;
     release_hold = 1'b0;
+    press_on = 1'b0;
   endtask
 
   // DRIVER
@@ -483,6 +546,9 @@ module tb_opc;
               take = 1'b1;
               void'(directed_q.pop_front());
             end
+          end else if (press_on) begin
+            in   = press_inst(cu, press_pipe, press_reads);
+            take = issue_ok(in);
           end else if (random_on && $urandom_range(99) < 70) begin
             in   = random_inst();
             take = issue_ok(in);
@@ -611,8 +677,11 @@ module tb_opc;
           int q;
           q = insts[cu_inst[c]].pipe;
           cu_span[c]++;
-          if (!p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]))) cu_age[c]++;
-          if (cu_age[c] == COLLECT_LIMIT) fail($sformatf("unit %0d never collected", c));
+          if (!p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]))) begin
+            cu_age[c]++;
+            if (cu_age[c] == COLLECT_LIMIT) fail($sformatf("unit %0d never collected", c));
+          end
+          if (press_on && cu_age[c] > press_longest) press_longest = cu_age[c];
         end
       end
 
@@ -649,6 +718,7 @@ module tb_opc;
         if (p_valid[q] && p_ready[q]) begin
           int id;
           id = int'(p_pc[q] >> 2);
+          if (press_on && q == press_pipe && (q == 3 || p_beat[q])) press_moves++;
           if (p_beat[q] != rx_half[q])
             fail($sformatf("pipe %0d beat %0b out of order", q, p_beat[q]));
           if (!insts.exists(id)) begin
@@ -747,6 +817,49 @@ module tb_opc;
       end
     end
     drain();
+  endtask
+
+  // Every unit that may hold an instruction of pipe q keeps asking for it while the stream
+  // lasts. Below the scheduler's cap for the pipe, the lowest units are first parked on a
+  // stalled ALU, so the highest unit always takes part.
+  task automatic press(int q, bit reads);
+    int eligible;
+    int waited;
+    eligible = q == 2 ? SFU_UNITS : q == 3 ? LSU_UNITS : NUM_CU;
+    drain();
+    for (int p = 0; p < PORTS; p++) ready_pct[p] = 100;
+    ready_pct[q] = 0;
+    if (eligible < NUM_CU) begin
+      ready_pct[0] = 0;
+      for (int i = 0; i <= NUM_CU - eligible; i++) directed_q.push_back(press_inst(0, 0, 1'b0));
+    end
+    for (int i = 0; i <= eligible; i++) directed_q.push_back(press_inst(0, q, 1'b0));
+
+    waited = 0;
+    while (directed_q.size() != 0 || issuing || cu_busy.and() == 1'b0) begin
+      @(posedge clk);
+      waited++;
+      if (waited == DRAIN_LIMIT) break;
+    end
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (!cu_busy[c] || insts[cu_inst[c]].pipe != (c < NUM_CU - eligible ? 0 : q))
+        fail($sformatf("pipe %0d pressure setup left unit %0d wrong", q, c));
+    end
+
+    press_pipe = q;
+    press_reads = reads;
+    press_moves = 0;
+    press_longest = 0;
+    press_on = 1'b1;
+    ready_pct[q] = 100;
+    wait_cycles(PRESS_CYCLES);
+    press_on = 1'b0;
+    ready_pct[0] = 100;
+    drain();
+    $display("pipe %0d pressure, reads %0b: %0d instructions, longest counted wait %0d cycles", q,
+             reads, press_moves, press_longest);
+    if (press_moves < PRESS_CYCLES / 4)
+      fail($sformatf("pipe %0d pressure moved only %0d instructions", q, press_moves));
   endtask
 
   // Granules per warp, 32 for every eight warps, the base granules running upwards.
@@ -937,6 +1050,20 @@ module tb_opc;
     drain();
     directed_q.push_back(read_inst(3, xr(7), xr(3), fr(7), 1));
     drain();
+
+    // Every unit of a pipe always asking
+    $display("pipe pressure");
+    launch_warp(PRESS_WARP, 0, 8, '1);
+    for (int c = 0; c < NUM_CU; c++) begin
+      for (int k = 0; k < 4; k++) begin
+        directed_q.push_back(write_inst(PRESS_WARP, press_reg(c, k), '1, 0, 1'b1));
+      end
+    end
+    for (int q = 0; q < PORTS; q++) press(q, 1'b0);
+    press(1, 1'b1);
+    press(0, 1'b1);
+    for (int q = 0; q < PORTS; q++) ready_pct[q] = 80;
+    read_all();
 
     // Reset in mid-traffic
     $display("reset under traffic");
