@@ -422,7 +422,11 @@ bool Model::byte_allowed(uint32_t addr, uint8_t value) const {
 }
 
 void Model::abort_cta(int cta) {
-  for (int index : ctas[cta].warps) warps[index].stopped = true;
+  for (int index : ctas[cta].warps) {
+    Warp& w = warps[index];
+    if (!w.stopped && !w.finished) w.aborted = true;
+    w.stopped = true;
+  }
 }
 
 void Model::clear_reservations(uint32_t word, uint32_t except_thread) {

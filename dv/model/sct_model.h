@@ -158,6 +158,7 @@ struct Warp {
   ConvState alternative;  // outcome had the CTA-barrier release been seen before the last decision
   uint8_t fcsr = 0;
   bool stopped = false;  // precise or control trap, or its CTA aborted
+  bool aborted = false;  // stopped by the abort of its CTA while it still ran
   bool finished = false;
   uint64_t retired = 0;
 };

@@ -148,6 +148,16 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   int warp = bind(cycle, slot);
   if (warp < 0) return;
   Warp& w = model_.warps[static_cast<size_t>(warp)];
+  // An issue in the cycle of the abort or the next was decided before it, so the model follows
+  // it for that one instruction and its stores may or may not reach memory.
+  struct Resume {
+    Warp& warp;
+    bool on;
+    ~Resume() {
+      if (on) warp.stopped = true;
+    }
+  } resume{w, w.stopped && w.aborted && s.aborted && cycle <= s.abort_cycle + 1};
+  if (resume.on) w.stopped = false;
   if (w.stopped) {
     // Instructions after a misaligned jump or an abort are not followed. Their writebacks are
     // ignored, and final memory and the atomic port show any store or atomic.
