@@ -277,6 +277,9 @@ class Checker {
     uint32_t ctx_threads = 0;
     bool aborted = false;
     bool after_trap = false;  // issued past its own trap
+    bool precise = false;     // reached the instruction of a precise trap
+    uint32_t precise_pc = 0;
+    uint64_t last_issue = 0;  // cycle of its last issue, or of its launch
     uint64_t abort_cycle = 0;
     int no_result_inflight = 0;
     std::vector<NoResult> no_result;
@@ -285,6 +288,7 @@ class Checker {
   };
 
   int bind(uint64_t cycle, int slot);
+  void reach_precise_trap(int warp);
   void settle(uint64_t cycle, Pending& pending, int slot, int lane, uint32_t value);
   void retire_no_result(uint64_t cycle, SlotState& s);
   Retirement& retirement(int cta, int trap);
@@ -304,6 +308,7 @@ class Checker {
   uint64_t serial_ = 0;
   std::vector<bool> warp_bound_;
   std::map<std::pair<int, int>, Retirement> retired_traps_;  // CTA and trap index
+  std::map<int, uint64_t> cta_abort_;  // first abort cycle of each CTA
 };
 
 }  // namespace sct

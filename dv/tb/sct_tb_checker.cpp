@@ -92,6 +92,9 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.init_regs = regs;
   s.aborted = false;
   s.after_trap = false;
+  s.precise = false;
+  s.precise_pc = 0;
+  s.last_issue = cycle;
   s.no_result_inflight = 0;
   s.no_result.clear();
   s.no_result_unknown = 0;
@@ -113,10 +116,12 @@ void Checker::abort(uint64_t cycle, int slot, bool value) {
   events++;
   SlotState& s = slots_[static_cast<size_t>(slot)];
   if (!value) return;
+  if (options_.trace) std::printf("%8llu abort slot %d\n", static_cast<unsigned long long>(cycle), slot);
   s.aborted = true;
   s.abort_cycle = cycle;
   if (s.warp >= 0) {
     const Warp& w = model_.warps[static_cast<size_t>(s.warp)];
+    cta_abort_.emplace(w.cta, cycle);
     raise_pending_issue_traps(w.cta);
     if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
       report_.fail(cycle, "warp slot " + std::to_string(slot) + " aborted, but the model sees no trap in its CTA");
@@ -136,6 +141,10 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   if (s.aborted && cycle > s.abort_cycle + 1) report_.fail(cycle, "issue after abort: " + where);
   if (options_.trace)
     std::printf("%8llu issue %s%s\n", static_cast<unsigned long long>(cycle), where.c_str(), replay ? " replay" : "");
+
+  // A replay is of an older memory instruction, so only a new issue can be past the trap.
+  if (s.precise && !replay)
+    report_.fail(cycle, "issue after the precise trap at pc " + hex(s.precise_pc) + ": " + where);
 
   if (replay) {
     bool known = false;
@@ -173,6 +182,15 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   bool has = model_.current_group(warp, model_pc, model_mask);
   if (!has || model_pc != pc || model_mask != mask) {
     if (!model_.take_alternative(warp, pc, mask)) {
+      uint32_t trap_mask = 0;
+      uint8_t model_trap = has ? model_.issue_trap(warp, trap_mask) : static_cast<uint8_t>(CAUSE_NONE);
+      if (model_trap != CAUSE_NONE) {
+        report_.fail(cycle, "issue after the precise trap at pc " + hex(model_pc) + " (cause " +
+                                std::to_string(model_trap) + "): " + where);
+        reach_precise_trap(warp);
+        w.stopped = true;
+        return;
+      }
       std::string expected = has ? ("pc " + hex(model_pc) + " mask " + hex(model_mask)) : "no group to run";
       report_.fail(cycle, "issue mismatch on " + where + ", model expects " + expected + " (CTA " +
                               std::to_string(model_.ctas[static_cast<size_t>(w.cta)].launch.cta) + " warp " +
@@ -192,6 +210,8 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     model_.raise_issue_trap(warp);
     Retirement& seen = retirement(w.cta, static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1);
     seen.earliest = seen.latest = cycle;
+    s.precise = true;
+    s.precise_pc = pc;
     return;
   }
   if (((fcsr >> 5) & 7) != ((w.fcsr >> 5) & 7u))
@@ -200,6 +220,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
 
   size_t warnings_before = model_.warnings.size();
   ExecRecord rec = model_.step(warp);
+  s.last_issue = cycle;
   instructions++;
   if (runs_on_alu(rec.insn.op)) model_alu[part]++;
   for (size_t i = warnings_before; i < model_.warnings.size(); i++)
@@ -446,14 +467,35 @@ void Checker::atomic(uint64_t cycle, const AtomicEvent& event) {
   if (!event.error) model_.apply_atomic(event.op, event.addr, event.data, event.response, event.response == 0);
 }
 
-// A trap raised before issue is seen by the model only when its CTA aborts or reports.
+// PRECISE TRAPS
+// A precise trap leaves the scheduler on its trap port, which no probe watches, so the model
+// raises it when its CTA aborts or reports, for every warp whose next group stops at such an
+// instruction. The warp reached it no earlier than its own last issue, which bounds when the
+// trap was taken.
+void Checker::reach_precise_trap(int warp) {
+  Warp& w = model_.warps[static_cast<size_t>(warp)];
+  bool certain = !w.has_alternative;
+  uint32_t pc = w.conv.group_pc;
+  model_.raise_issue_trap(warp);
+  Retirement& r = retirement(w.cta, static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1);
+  r.earliest = 0;
+  if (w.slot < 0) return;
+  SlotState& s = slots_[static_cast<size_t>(w.slot)];
+  r.earliest = s.last_issue;
+  // A group that a barrier release may have replaced is not known to be the one that runs.
+  if (certain) {
+    s.precise = true;
+    s.precise_pc = pc;
+  }
+}
+
 void Checker::raise_pending_issue_traps(int cta) {
   for (int warp : model_.ctas[static_cast<size_t>(cta)].warps) {
     uint32_t pc;
     uint32_t mask;
     uint32_t trap_mask;
     if (model_.current_group(warp, pc, mask) && model_.issue_trap(warp, trap_mask) != CAUSE_NONE)
-      model_.raise_issue_trap(warp);
+      reach_precise_trap(warp);
   }
 }
 
@@ -471,10 +513,10 @@ void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
 }
 
 // TRAP REPORT
-// The reported trap must be one the model computed, its instruction must have retired, and no
-// other trap of the CTA may have retired before it, nor in the same cycle in a lower warp. A
-// precise trap that the model raised only at the abort has no retirement seen, so it may be
-// reported but never rules another out.
+// The reported trap must be one the model computed, its instruction must have retired by the
+// abort of its CTA, and no other trap of the CTA may have retired before it, nor in the same
+// cycle in a lower warp. A precise trap has only a lower bound, the last issue of its warp, so
+// it never rules another out.
 std::string Checker::check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const {
   const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(cta)].traps;
   std::vector<Retirement> seen(traps.size());
@@ -514,6 +556,10 @@ std::string Checker::check_trap_report(int cta, uint32_t warp, uint32_t mask, ui
   if (found == traps.size()) return "the model computed no such trap" + expected;
   const Retirement& chosen = seen[found];
   if (chosen.earliest == kNever) return "the trapping instruction had not retired" + expected;
+  auto abort = cta_abort_.find(cta);
+  if (abort != cta_abort_.end() && chosen.earliest > abort->second)
+    return "the trapping instruction retired no earlier than cycle " + std::to_string(chosen.earliest) +
+           ", after its CTA aborted in cycle " + std::to_string(abort->second) + expected;
   for (size_t i = 0; i < traps.size(); i++) {
     if (i == found || seen[i].latest == kNever) continue;
     bool before = seen[i].latest < chosen.earliest;
