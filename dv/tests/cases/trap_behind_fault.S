@@ -1,14 +1,17 @@
 #include "sct.inc"
 
-// A precise trap beside a load that will fault, with a read latency of 600 cycles.
+// Precise traps beside loads still out, with a read latency of 600 cycles.
 // - CTA 0: warp 2 loads a line whose beats answer SLVERR. Warp 0 then runs a divide, a square
 //   root, a shared load and a global store and reaches ECALL behind them, hundreds of cycles
 //   before that load retires with cause 7, so the report carries the ECALL. The faulting load
 //   retires after the abort.
 // - CTA 1: warp 0 itself loads the errored line, then divides, takes a square root and reaches
 //   EBREAK. Either trap may come first, so the report is left to the harness.
-// In both, warps 1 and 3 keep misses, divides and SFU work in flight, and the store after each
-// trapping instruction must never issue.
+// - CTA 2: warps 1 to 3 gather one line per lane, which takes every MSHR. Warp 0 then gathers,
+//   is refused and reaches ECALL with its load in the replay queue, so the replay issues after
+//   the warp has reached its trap.
+// In CTAs 0 and 1, warps 1 and 3 keep misses, divides and SFU work in flight. The store after
+// each trapping instruction must never issue.
   .section .text.kernel
   .globl kernel
 
@@ -103,6 +106,40 @@ entry_same:
   sw a0, 0(s0)
   exit
 
+entry_replay:
+  sct.id a0, SCT_ID_TID
+  sct.id a1, SCT_ID_WARP
+  la s0, results + 2 * 512
+  slli t0, a0, 2
+  add s0, s0, t0
+  la s1, gather
+  slli t0, a0, 7
+  add s1, s1, t0
+  bnez a1, 7f
+
+  // WARP 0: A LATE GATHER, THEN ECALL
+  li t0, 100
+8:
+  addi t0, t0, -1
+  bnez t0, 8b
+  j 6f
+  .balign 128
+6:
+  lw a5, 4(s1)
+  ecall
+  sw a1, 0(s0)
+  exit
+
+  // WARPS 1 TO 3: TWO GATHERS EACH
+7:
+  lw a4, 0(s1)
+  li t0, 16384
+  add s1, s1, t0
+  lw a5, 0(s1)
+  add a4, a4, a5
+  sw a4, 0(s0)
+  exit
+
   .data
   .align 7
 source:
@@ -121,9 +158,13 @@ bad:
   .bss
   .align 7
 results:
-  .space 512 * 2
+  .space 512 * 3
+gather:
+  .space 2 * 16384
 
   sct_rderr bad, bad + 128, 2
   sct_launch entry_first, 0, 128, 32, 1024
   sct_launch entry_same, 1, 128, 32, 1024
+  sct_launch entry_replay, 2, 128, 32
   sct_expect_done 0, 1, 11
+  sct_expect_done 2, 1, 11
