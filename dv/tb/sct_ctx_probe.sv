@@ -1,4 +1,4 @@
-// Warp launches, aborts and context entries, sampled on dispatch's interface ports.
+// Warp launches, aborts, context entries and trap reports, sampled on dispatch's interface ports.
 module sct_ctx_probe
   import sct_cfg_pkg::*;
   import sct_pkg::*;
@@ -11,7 +11,12 @@ module sct_ctx_probe
     input lane_mask_t                 init_mask,
     input logic       [          6:0] init_regs,
     input logic       [NUM_WARPS-1:0] warp_abort,
-    input warp_ctx_t                  ctx_table [NUM_WARPS]
+    input warp_ctx_t                  ctx_table [NUM_WARPS],
+
+    // TRAP REPORTS
+    sct_trap_if.dispatch trap_sched[NUM_PARTITIONS],
+    sct_trap_if.dispatch trap_alu  [NUM_PARTITIONS],
+    sct_trap_if.dispatch trap_lsu
 );
 
   import "DPI-C" function void sct_dpi_init(
@@ -36,6 +41,20 @@ module sct_ctx_probe
     input int smem_bytes
   );
 
+  import "DPI-C" function void sct_dpi_trap(
+    input int unit,
+    input int part,
+    input int slot,
+    input int mask,
+    input int pc,
+    input int cause
+  );
+
+  // UNIT CODES
+  localparam int UnitSched = 0;
+  localparam int UnitAlu = 1;
+  localparam int UnitLsu = 2;
+
   logic      [NUM_WARPS-1:0] abort_q;
   warp_ctx_t                 ctx_q   [NUM_WARPS];
 
@@ -57,6 +76,26 @@ module sct_ctx_probe
       end
       abort_q <= warp_abort;
       ctx_q   <= ctx_table;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && trap_sched[p].valid) begin
+        sct_dpi_trap(UnitSched, p, int'(trap_sched[p].warp), int'(trap_sched[p].mask),
+                     int'(trap_sched[p].pc), int'(trap_sched[p].cause));
+      end
+      if (rst_ni && trap_alu[p].valid) begin
+        sct_dpi_trap(UnitAlu, p, int'(trap_alu[p].warp), int'(trap_alu[p].mask),
+                     int'(trap_alu[p].pc), int'(trap_alu[p].cause));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && trap_lsu.valid) begin
+      sct_dpi_trap(UnitLsu, 0, int'(trap_lsu.warp), int'(trap_lsu.mask), int'(trap_lsu.pc),
+                   int'(trap_lsu.cause));
     end
   end
 

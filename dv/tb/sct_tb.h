@@ -218,8 +218,11 @@ class Checker {
   void cta_reported(uint64_t cycle, int cta, bool trapped);
   // Write response to a burst whose address was accepted in cycle address_cycle.
   void write_response(uint32_t line, uint64_t address_cycle);
+  // Trap report of the scheduler (unit 0), an ALU (1) or the LSU (2) on its way to dispatch.
+  void trap(uint64_t cycle, int unit, int part, int slot, uint32_t mask, uint32_t pc, uint32_t cause);
+  // Ties the cycle's retirements without a result to their instructions, after its trap reports.
+  void settle_retirements(uint64_t cycle);
   void finish(uint64_t cycle);
-  void raise_pending_issue_traps(int cta);
   // Checks a trap report against the model's traps of the CTA and their retirement; empty if it holds.
   std::string check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const;
 
@@ -255,6 +258,7 @@ class Checker {
   struct NoResult {
     int trap = -1;
     uint64_t issued = 0;
+    int port = -1;                // writeback port it retires on, -1 if not known
     std::vector<uint32_t> lines;  // lines of its write bursts still without a response
     bool retired = false;
   };
@@ -262,6 +266,7 @@ class Checker {
   struct Retirement {
     uint64_t earliest = kNever;
     uint64_t latest = kNever;
+    uint64_t reported = kNever;  // cycle of its trap report
   };
   struct SlotState {
     int warp = -1;
@@ -279,18 +284,22 @@ class Checker {
     bool after_trap = false;  // issued past its own trap
     bool precise = false;     // reached the instruction of a precise trap
     uint32_t precise_pc = 0;
-    uint64_t last_issue = 0;  // cycle of its last issue, or of its launch
     uint64_t abort_cycle = 0;
     int no_result_inflight = 0;
     std::vector<NoResult> no_result;
     size_t no_result_unknown = 0;  // retirements not tied to one instruction
+    std::vector<int> retiring;     // writeback ports of this cycle's retirements without a result
     std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
   };
 
   int bind(uint64_t cycle, int slot);
-  void reach_precise_trap(int warp);
+  void precise_trap(uint64_t cycle, SlotState& s, int warp, uint32_t mask, uint32_t pc, uint32_t cause,
+                    const std::string& where);
+  bool past_misaligned_jump(const Warp& w) const;
+  void retired_trap(uint64_t cycle, int warp, uint32_t mask, uint32_t pc, uint32_t cause,
+                    const std::string& where);
   void settle(uint64_t cycle, Pending& pending, int slot, int lane, uint32_t value);
-  void retire_no_result(uint64_t cycle, SlotState& s);
+  void retire_no_result(uint64_t cycle, SlotState& s, int port);
   Retirement& retirement(int cta, int trap);
   int warp_slot(int part, int lwarp) const;
   uint32_t done_lanes(int warp) const;
@@ -309,6 +318,7 @@ class Checker {
   std::vector<bool> warp_bound_;
   std::map<std::pair<int, int>, Retirement> retired_traps_;  // CTA and trap index
   std::map<int, uint64_t> cta_abort_;  // first abort cycle of each CTA
+  std::vector<std::pair<int, int>> retired_now_;  // CTA and trap index of this cycle's exact retirements
 };
 
 }  // namespace sct

@@ -58,5 +58,8 @@ bind sct_dispatch sct_ctx_probe u_ctx_probe (
     .init_mask (warp_ctl.init_mask),
     .init_regs (warp_ctl.init_regs),
     .warp_abort(warp_ctl.abort),
-    .ctx_table (ctx.ctx)
+    .ctx_table (ctx.ctx),
+    .trap_sched(trap_sched),
+    .trap_alu  (trap_alu),
+    .trap_lsu  (trap_lsu)
 );

@@ -7,6 +7,15 @@ namespace sct {
 
 namespace {
 
+// UNIT CODES OF THE TRAP PROBE
+constexpr int kUnitSched = 0;
+constexpr int kUnitAlu = 1;
+constexpr int kUnitLsu = 2;
+
+// WRITEBACK PORTS
+constexpr int kPortAlu = 0;
+constexpr int kPortLsu = 3;
+
 uint32_t pending_key(int slot, bool fp, int rd) {
   return (static_cast<uint32_t>(slot) << 6) | (fp ? 32u : 0u) | static_cast<uint32_t>(rd);
 }
@@ -94,10 +103,10 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.after_trap = false;
   s.precise = false;
   s.precise_pc = 0;
-  s.last_issue = cycle;
   s.no_result_inflight = 0;
   s.no_result.clear();
   s.no_result_unknown = 0;
+  s.retiring.clear();
   s.memory_recent.clear();
 }
 
@@ -122,7 +131,6 @@ void Checker::abort(uint64_t cycle, int slot, bool value) {
   if (s.warp >= 0) {
     const Warp& w = model_.warps[static_cast<size_t>(s.warp)];
     cta_abort_.emplace(w.cta, cycle);
-    raise_pending_issue_traps(w.cta);
     if (!model_.ctas[static_cast<size_t>(w.cta)].trapped)
       report_.fail(cycle, "warp slot " + std::to_string(slot) + " aborted, but the model sees no trap in its CTA");
     model_.abort_cta(w.cta);
@@ -187,8 +195,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
       if (model_trap != CAUSE_NONE) {
         report_.fail(cycle, "issue after the precise trap at pc " + hex(model_pc) + " (cause " +
                                 std::to_string(model_trap) + "): " + where);
-        reach_precise_trap(warp);
-        w.stopped = true;
+        model_.raise_issue_trap(warp);
         return;
       }
       std::string expected = has ? ("pc " + hex(model_pc) + " mask " + hex(model_mask)) : "no group to run";
@@ -220,7 +227,6 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
 
   size_t warnings_before = model_.warnings.size();
   ExecRecord rec = model_.step(warp);
-  s.last_issue = cycle;
   instructions++;
   if (runs_on_alu(rec.insn.op)) model_alu[part]++;
   for (size_t i = warnings_before; i < model_.warnings.size(); i++)
@@ -257,6 +263,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     NoResult entry;
     entry.trap = trap_index;
     entry.issued = cycle;
+    entry.port = rec.is_memory ? kPortLsu : runs_on_alu(rec.insn.op) ? kPortAlu : -1;
     if (rec.is_global_store) {
       for (int lane = 0; lane < kWarpSize; lane++) {
         uint32_t addr = rec.addr[static_cast<size_t>(lane)];
@@ -272,10 +279,11 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
 Checker::Retirement& Checker::retirement(int cta, int trap) { return retired_traps_[{cta, trap}]; }
 
 // A global store cannot retire before every line it writes has had a write response since its
-// issue. When one in-flight instruction alone can have retired, and no earlier retirement is left
-// unnamed, the retirement is its own. Otherwise each possible one may have retired now, and all
+// issue, and memory and integer instructions retire on the LSU and ALU ports. When one in-flight
+// instruction alone can have retired, and no earlier retirement is left unnamed, the retirement
+// is its own. Otherwise each possible one may have retired now, and all
 // have retired once the unnamed retirements match them in number.
-void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
+void Checker::retire_no_result(uint64_t cycle, SlotState& s, int port) {
   if (s.warp < 0) return;
   int cta = model_.warps[static_cast<size_t>(s.warp)].cta;
   std::vector<NoResult*> possible;
@@ -283,8 +291,11 @@ void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
   for (NoResult& entry : s.no_result) {
     if (entry.retired) continue;
     open++;
-    // A store dropped by the abort retires without the bursts of its dropped lanes.
-    if (entry.lines.empty() || s.aborted) possible.push_back(&entry);
+    // A store dropped by the abort retires without the bursts of its dropped lanes. A trapping
+    // instruction cannot retire before its trap report while its CTA runs.
+    bool unreported = entry.trap >= 0 && !s.aborted && retirement(cta, entry.trap).reported == kNever;
+    bool other_port = entry.port >= 0 && entry.port != port;
+    if ((entry.lines.empty() || s.aborted) && !unreported && !other_port) possible.push_back(&entry);
   }
   if (s.no_result_unknown == 0 && possible.size() == 1) {
     NoResult& entry = *possible.front();
@@ -293,6 +304,7 @@ void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
     if (entry.trap >= 0) {
       Retirement& r = retirement(cta, entry.trap);
       r.earliest = r.latest = cycle;
+      retired_now_.push_back({cta, entry.trap});
     }
   } else {
     s.no_result_unknown++;
@@ -307,7 +319,10 @@ void Checker::retire_no_result(uint64_t cycle, SlotState& s) {
     if (entry.retired || entry.trap < 0) continue;
     Retirement& r = retirement(cta, entry.trap);
     if (r.earliest == kNever) r.earliest = cycle;
-    if (r.latest == kNever) r.latest = cycle;
+    if (r.latest == kNever) {
+      r.latest = cycle;
+      retired_now_.push_back({cta, entry.trap});
+    }
   }
   s.no_result.clear();
   s.no_result_unknown = 0;
@@ -395,7 +410,7 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
         report_.fail(cycle, "retirement on slot " + std::to_string(slot) + " with no instruction in flight");
     } else {
       s.no_result_inflight--;
-      retire_no_result(cycle, s);
+      s.retiring.push_back(port);
     }
     return;
   }
@@ -433,8 +448,10 @@ void Checker::writeback(uint64_t cycle, int part, int port, int lwarp, int rd, b
     report_.fail(cycle, "fflags " + hex(fflags) + ", model expects " + hex(rec.fflags) + ": " + where);
   model_.clear_pending(rec.warp, fp, num);
   if (p.trap >= 0) {
-    Retirement& r = retirement(model_.warps[static_cast<size_t>(rec.warp)].cta, p.trap);
+    int cta = model_.warps[static_cast<size_t>(rec.warp)].cta;
+    Retirement& r = retirement(cta, p.trap);
     r.earliest = r.latest = cycle;
+    retired_now_.push_back({cta, p.trap});
   }
   atomic_instr_.erase(p.serial);
   pending_.erase(it);
@@ -467,36 +484,137 @@ void Checker::atomic(uint64_t cycle, const AtomicEvent& event) {
   if (!event.error) model_.apply_atomic(event.op, event.addr, event.data, event.response, event.response == 0);
 }
 
-// PRECISE TRAPS
-// A precise trap leaves the scheduler on its trap port, which no probe watches, so the model
-// raises it when its CTA aborts or reports, for every warp whose next group stops at such an
-// instruction. The warp reached it no earlier than its own last issue, which bounds when the
-// trap was taken.
-void Checker::reach_precise_trap(int warp) {
-  Warp& w = model_.warps[static_cast<size_t>(warp)];
-  bool certain = !w.has_alternative;
-  uint32_t pc = w.conv.group_pc;
-  model_.raise_issue_trap(warp);
-  Retirement& r = retirement(w.cta, static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1);
-  r.earliest = 0;
-  if (w.slot < 0) return;
-  SlotState& s = slots_[static_cast<size_t>(w.slot)];
-  r.earliest = s.last_issue;
-  // A group that a barrier release may have replaced is not known to be the one that runs.
-  if (certain) {
-    s.precise = true;
-    s.precise_pc = pc;
-  }
+// TRAP REPORTS
+// The model does not follow a warp past its misaligned jump, so later reports are not checked.
+bool Checker::past_misaligned_jump(const Warp& w) const {
+  if (!w.stopped || w.aborted) return false;
+  for (const TrapInfo& t : model_.ctas[static_cast<size_t>(w.cta)].traps)
+    if (t.warp_in_cta == w.warp_in_cta && t.cause == CAUSE_FETCH_MISALIGNED) return true;
+  return false;
 }
 
-void Checker::raise_pending_issue_traps(int cta) {
-  for (int warp : model_.ctas[static_cast<size_t>(cta)].warps) {
-    uint32_t pc;
-    uint32_t mask;
-    uint32_t trap_mask;
-    if (model_.current_group(warp, pc, mask) && model_.issue_trap(warp, trap_mask) != CAUSE_NONE)
-      reach_precise_trap(warp);
+void Checker::trap(uint64_t cycle, int unit, int part, int slot, uint32_t mask, uint32_t pc, uint32_t cause) {
+  events++;
+  static const char* const kUnits[] = {"scheduler", "ALU", "LSU"};
+  if (unit < kUnitSched || unit > kUnitLsu) {
+    report_.fail(cycle, "trap report of unknown unit " + std::to_string(unit));
+    return;
   }
+  std::string where = std::string(kUnits[unit]) + " trap report on slot " + std::to_string(slot) + " pc " + hex(pc) +
+                      " mask " + hex(mask) + " cause " + std::to_string(cause);
+  if (options_.trace) std::printf("%8llu %s\n", static_cast<unsigned long long>(cycle), where.c_str());
+  if (slot < 0 || slot >= static_cast<int>(slots_.size())) {
+    report_.fail(cycle, where + ": no such slot");
+    return;
+  }
+  if ((unit == kUnitSched || unit == kUnitAlu) && slot % partitions_ != part)
+    report_.fail(cycle, where + ": the slot is not in partition " + std::to_string(part));
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  int warp = bind(cycle, slot);
+  if (warp < 0) return;
+  if (unit == kUnitSched) precise_trap(cycle, s, warp, mask, pc, cause, where);
+  else retired_trap(cycle, warp, mask, pc, cause, where);
+}
+
+// A precise trap is taken in the cycle the scheduler reports it. The report must name the group
+// that the model's warp stands at and the trap that its instruction raises before issue.
+void Checker::precise_trap(uint64_t cycle, SlotState& s, int warp, uint32_t mask, uint32_t pc, uint32_t cause,
+                           const std::string& where) {
+  Warp& w = model_.warps[static_cast<size_t>(warp)];
+  const Cta& cta = model_.ctas[static_cast<size_t>(w.cta)];
+  if (past_misaligned_jump(w)) {
+    s.precise = true;
+    s.precise_pc = pc;
+    return;
+  }
+  // The warp of an aborted CTA stands where its last issue left it, and the report, which can
+  // only come after its CTA's first trap, is checked there.
+  bool resume = w.stopped && w.aborted && s.aborted;
+  if (resume) w.stopped = false;
+  uint32_t model_pc = 0;
+  uint32_t model_mask = 0;
+  uint32_t trap_mask = 0;
+  bool has = model_.current_group(warp, model_pc, model_mask);
+  if (has && (model_pc != pc || model_mask != mask) && model_.take_alternative(warp, pc, mask)) {
+    model_pc = pc;
+    model_mask = mask;
+  }
+  uint8_t model_cause = has ? model_.issue_trap(warp, trap_mask) : static_cast<uint8_t>(CAUSE_NONE);
+  if (!has || model_pc != pc || trap_mask != mask || model_cause != cause) {
+    std::string expected = !has ? "has no group to run"
+                                : "is at pc " + hex(model_pc) + " mask " + hex(model_mask) + " with " +
+                                      (model_cause == CAUSE_NONE ? std::string("no trap before issue")
+                                                                 : "cause " + std::to_string(model_cause));
+    report_.fail(cycle, where + ": the model's warp " + expected);
+    if (resume) w.stopped = true;
+    return;
+  }
+  model_.raise_issue_trap(warp);
+  int index = static_cast<int>(cta.traps.size()) - 1;
+  Retirement& r = retirement(w.cta, index);
+  r.earliest = r.latest = r.reported = cycle;
+  s.precise = true;
+  s.precise_pc = pc;
+}
+
+// A unit reports a trap found at retirement no later than the cycle its instruction retires. A
+// load's report can come a cycle before its last writeback, so the retire trace stays the
+// measure of the retirement, and the report bounds it from below.
+void Checker::retired_trap(uint64_t cycle, int warp, uint32_t mask, uint32_t pc, uint32_t cause,
+                           const std::string& where) {
+  const Warp& w = model_.warps[static_cast<size_t>(warp)];
+  const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(w.cta)].traps;
+  int found = -1;
+  for (size_t i = 0; i < traps.size(); i++) {
+    const TrapInfo& t = traps[i];
+    if (t.at_issue || t.warp_in_cta != w.warp_in_cta || t.pc != pc || t.mask != mask || t.cause != cause) continue;
+    const Retirement& r = retirement(w.cta, static_cast<int>(i));
+    if (r.reported != kNever) continue;
+    if (found < 0) found = static_cast<int>(i);
+    if (r.latest == kNever || r.latest >= cycle) {
+      found = static_cast<int>(i);
+      break;
+    }
+  }
+  if (found < 0 && past_misaligned_jump(w)) return;
+  if (found < 0) {
+    report_.fail(cycle, where + ": the model computed no such trap for CTA " +
+                            std::to_string(model_.ctas[static_cast<size_t>(w.cta)].launch.cta) + " warp " +
+                            std::to_string(w.warp_in_cta));
+    return;
+  }
+  Retirement& r = retirement(w.cta, found);
+  r.reported = cycle;
+  if (r.latest != kNever && r.latest < cycle) {
+    report_.fail(cycle, where + ": its instruction retired by cycle " + std::to_string(r.latest));
+    return;
+  }
+  // Retirements before the report that may have been its own were not.
+  if (r.latest == kNever) r.earliest = kNever;
+}
+
+// Every trapping instruction that retires while its CTA runs must have been reported by then.
+void Checker::settle_retirements(uint64_t cycle) {
+  for (SlotState& s : slots_) {
+    for (int port : s.retiring) retire_no_result(cycle, s, port);
+    s.retiring.clear();
+  }
+  for (const auto& [cta, index] : retired_now_) {
+    const TrapInfo& t = model_.ctas[static_cast<size_t>(cta)].traps[static_cast<size_t>(index)];
+    const Retirement& r = retirement(cta, index);
+    auto abort = cta_abort_.find(cta);
+    bool running = abort == cta_abort_.end() || abort->second > cycle;
+    if (options_.trace && r.reported != kNever)
+      std::printf("%8llu trap of pc %s reported %llu cycles before its retirement\n",
+                  static_cast<unsigned long long>(cycle), hex(t.pc).c_str(),
+                  static_cast<unsigned long long>(cycle - r.reported));
+    if (t.at_issue || r.reported != kNever || !running) continue;
+    report_.fail(cycle, "the instruction of trap warp " + std::to_string(t.warp_in_cta) + " mask " + hex(t.mask) +
+                            " pc " + hex(t.pc) + " cause " + std::to_string(t.cause) + " of CTA " +
+                            std::to_string(model_.ctas[static_cast<size_t>(cta)].launch.cta) +
+                            " retired without a trap report");
+  }
+  retired_now_.clear();
 }
 
 void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
@@ -512,11 +630,11 @@ void Checker::cta_reported(uint64_t cycle, int cta, bool trapped) {
   }
 }
 
-// TRAP REPORT
+// CTA TRAP REPORT
 // The reported trap must be one the model computed, its instruction must have retired by the
 // abort of its CTA, and no other trap of the CTA may have retired before it, nor in the same
-// cycle in a lower warp. A precise trap has only a lower bound, the last issue of its warp, so
-// it never rules another out.
+// cycle in a lower warp. A precise trap is timed at the scheduler's report, and the others by
+// the retire trace, which gives only bounds for some instructions without a result.
 std::string Checker::check_trap_report(int cta, uint32_t warp, uint32_t mask, uint32_t pc, uint32_t cause) const {
   const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(cta)].traps;
   std::vector<Retirement> seen(traps.size());

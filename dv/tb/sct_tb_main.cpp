@@ -64,7 +64,7 @@ std::string hex(uint32_t value) {
 }
 
 struct ProbeEvent {
-  enum Kind { CTX, INIT, ABORT, WB, ISSUE } kind;
+  enum Kind { CTX, INIT, ABORT, WB, TRAP, ISSUE } kind;
   int a[10];
   uint32_t data[32];
 };
@@ -192,6 +192,10 @@ extern "C" void sct_dpi_wb(int part, int port, int warp, int rd, int rd_we, int 
   ProbeEvent e{ProbeEvent::WB, {part, port, warp, rd, rd_we, mask, whole, last, fflags, 0}, {}};
   std::memcpy(e.data, data, sizeof(e.data));
   g_testbench->events.push_back(e);
+}
+
+extern "C" void sct_dpi_trap(int unit, int part, int slot, int mask, int pc, int cause) {
+  g_testbench->events.push_back(ProbeEvent{ProbeEvent::TRAP, {unit, part, slot, mask, pc, cause}, {}});
 }
 
 extern "C" void sct_dpi_init(int slot, int pc, int mask, int regs) {
@@ -502,7 +506,9 @@ void Testbench::process_events() {
     events.clear();
     return;
   }
-  for (int pass = 0; pass < 5; pass++) {
+  for (int pass = 0; pass <= ProbeEvent::ISSUE; pass++) {
+    // Retirements without a result are placed once the trap reports of the cycle are known.
+    if (pass == ProbeEvent::ISSUE) checker_->settle_retirements(cycle_);
     for (const ProbeEvent& e : events) {
       if (static_cast<int>(e.kind) != pass) continue;
       const int* a = e.a;
@@ -520,6 +526,10 @@ void Testbench::process_events() {
         case ProbeEvent::WB:
           checker_->writeback(cycle_, a[0], a[1], a[2], a[3], a[4] != 0, static_cast<uint32_t>(a[5]), a[6] != 0,
                               a[7] != 0, static_cast<uint32_t>(a[8]), e.data);
+          break;
+        case ProbeEvent::TRAP:
+          checker_->trap(cycle_, a[0], a[1], a[2], static_cast<uint32_t>(a[3]),
+                         static_cast<uint32_t>(a[4]), static_cast<uint32_t>(a[5]));
           break;
         case ProbeEvent::ISSUE:
           checker_->issue(cycle_, a[0], a[1], static_cast<uint32_t>(a[2]), static_cast<uint32_t>(a[3]), a[4] != 0, a[5],
@@ -672,11 +682,6 @@ void Testbench::on_done(uint32_t cta_value, uint32_t status, uint32_t warp, uint
                      std::to_string(warp) + " mask " + hex(mask) + " pc " + hex(pc) + " cause " + std::to_string(cause);
   std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
   CtaTrack* track = nullptr;
-  if (status == DONE_TRAP && !opt_.ports_only) {
-    for (CtaTrack& t : ctas_)
-      if (!t.reported && model_->ctas[static_cast<size_t>(t.model_cta)].launch.cta == cta_value)
-        checker_->raise_pending_issue_traps(t.model_cta);
-  }
   for (CtaTrack& t : ctas_) {
     if (!t.reported && model_->ctas[static_cast<size_t>(t.model_cta)].launch.cta == cta_value) {
       track = &t;
