@@ -485,11 +485,16 @@ void Checker::atomic(uint64_t cycle, const AtomicEvent& event) {
 }
 
 // TRAP REPORTS
-// The model does not follow a warp past its misaligned jump, so later reports are not checked.
+// The model does not follow a warp past its misaligned jump, so reports after the jump's own
+// report or retirement are not checked.
 bool Checker::past_misaligned_jump(const Warp& w) const {
   if (!w.stopped || w.aborted) return false;
-  for (const TrapInfo& t : model_.ctas[static_cast<size_t>(w.cta)].traps)
-    if (t.warp_in_cta == w.warp_in_cta && t.cause == CAUSE_FETCH_MISALIGNED) return true;
+  const std::vector<TrapInfo>& traps = model_.ctas[static_cast<size_t>(w.cta)].traps;
+  for (size_t i = 0; i < traps.size(); i++) {
+    if (traps[i].warp_in_cta != w.warp_in_cta || traps[i].cause != CAUSE_FETCH_MISALIGNED) continue;
+    auto it = retired_traps_.find({w.cta, static_cast<int>(i)});
+    if (it != retired_traps_.end() && (it->second.reported != kNever || it->second.latest != kNever)) return true;
+  }
   return false;
 }
 
