@@ -1,0 +1,2 @@
+#define DIV_LOCK_THREADS 1024
+#include "div_turn_lock.S"

@@ -1,0 +1,2 @@
+#define DIV_LOCK_SHARED
+#include "div_turn_lock.S"
