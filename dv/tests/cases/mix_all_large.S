@@ -1,0 +1,2 @@
+#define MIX_THREADS 1024
+#include "mix_all.S"
