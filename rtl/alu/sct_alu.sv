@@ -39,17 +39,18 @@ module sct_alu
   } high_carry_t;
 
   // INPUT
-  alu_head_t in_head;
-  logic      in_div;
-  logic      in_ready;
-  logic      accept;
-  logic      accept_main;
-  warp_id_t  in_slot;
-  word_t     pc_imm;
-  word_t     csr;
-  alu_half_t in_lanes;
-  logic      stall;
-  logic      div_ready;
+  alu_head_t   in_head;
+  alu_select_t in_select;
+  logic        in_div;
+  logic        in_ready;
+  logic        accept;
+  logic        accept_main;
+  warp_id_t    in_slot;
+  word_t       pc_imm;
+  word_t       csr;
+  alu_half_t   in_lanes;
+  logic        stall;
+  logic        div_ready;
 
   assign in_head.warp    = pipe.warp;
   assign in_head.func    = alu_func_e'(pipe.uop.func);
@@ -72,6 +73,7 @@ module sct_alu
   assign in_slot         = global_of(PARTITION, pipe.warp);
   assign pc_imm          = pipe.pc + pipe.uop.imm;
   assign csr             = word_t'(csr_old(pipe.uop.imm[11:0], pipe.fcsr));
+  assign in_select       = select_of(in_head.func, in_head.use_imm);
 
   for (genvar i = 0; i < HALF_LANES; i++) begin : g_in_lane
     word_t id;
@@ -87,7 +89,7 @@ module sct_alu
         }
     );
     assign in_lanes[i] = lane_exec(
-        in_head.func, in_head.use_imm, in_head.imm, pipe.a[i], pipe.b[i], pc_imm, id, csr
+        in_select, in_head.use_imm, in_head.imm, pipe.a[i], pipe.b[i], pc_imm, id, csr
     );
   end
 

@@ -94,75 +94,133 @@ package sct_alu_pkg;
     endcase
   endfunction
 
+  // INPUT SELECT
+  // Selects of the input stage, decoded once per beat from func and use_imm.
+  typedef struct packed {
+    logic add_reg;
+    logic add_imm;
+    logic sub_reg;
+    logic sub_imm;
+    logic sll;
+    logic srl;
+    logic sra;
+    logic slt_reg;
+    logic slt_imm;
+    logic sltu_reg;
+    logic sltu_imm;
+    logic logic_xor;
+    logic logic_or;
+    logic logic_and;
+    logic lui;
+    logic pc_imm;
+    logic jalr;
+    logic id;
+    logic csr;
+    logic beq;
+    logic bne;
+    logic blt;
+    logic bge;
+    logic bltu;
+    logic bgeu;
+    logic jump;
+  } alu_select_t;
+
+  function automatic alu_select_t select_of(input alu_func_e func, input logic use_imm);
+    alu_select_t sel;
+    sel.add_reg   = func == ALU_ADD && !use_imm;
+    sel.add_imm   = func == ALU_ADD && use_imm;
+    sel.sub_reg   = func == ALU_SUB && !use_imm;
+    sel.sub_imm   = func == ALU_SUB && use_imm;
+    sel.sll       = func == ALU_SLL;
+    sel.srl       = func == ALU_SRL;
+    sel.sra       = func == ALU_SRA;
+    sel.slt_reg   = func == ALU_SLT && !use_imm;
+    sel.slt_imm   = func == ALU_SLT && use_imm;
+    sel.sltu_reg  = func == ALU_SLTU && !use_imm;
+    sel.sltu_imm  = func == ALU_SLTU && use_imm;
+    sel.logic_xor = func == ALU_XOR;
+    sel.logic_or  = func == ALU_OR;
+    sel.logic_and = func == ALU_AND;
+    sel.lui       = func == ALU_LUI;
+    sel.pc_imm    = func inside {ALU_AUIPC, ALU_JAL} || is_branch(func);
+    sel.jalr      = func == ALU_JALR;
+    sel.id        = func == ALU_ID;
+    sel.csr       = is_csr(func);
+    sel.beq       = func == ALU_BEQ;
+    sel.bne       = func == ALU_BNE;
+    sel.blt       = func == ALU_BLT;
+    sel.bge       = func == ALU_BGE;
+    sel.bltu      = func == ALU_BLTU;
+    sel.bgeu      = func == ALU_BGEU;
+    sel.jump      = is_jump(func);
+    return sel;
+  endfunction
+
   // LANE EXECUTE
   // Results of the single-cycle functions, the branch outcome and the target of one lane.
   // pc_imm, id and csr are worked out once per beat.
-  function automatic alu_lane_t lane_exec(input alu_func_e func, input logic use_imm,
+  //
+  // Every sum and difference takes its operands straight from a, b and imm, and the function
+  // picks among them only at the end, so the decode and its fan-out stay off the carry chains.
+  function automatic alu_lane_t lane_exec(input alu_select_t sel, input logic use_imm,
                                           input word_t imm, input word_t a, input word_t b,
                                           input word_t pc_imm, input word_t id, input word_t csr);
-    alu_lane_t lane;
-    word_t     op_b;
-    word_t     cmp_b;
-    logic      lt;
-    logic      ltu;
+    alu_lane_t       lane;
+    word_t           op_b;
+    logic      [4:0] shift;
+    word_t           sum_reg;
+    word_t           sum_imm;
+    word_t           diff_reg;
+    word_t           diff_imm;
+    logic            lt_reg;
+    logic            lt_imm;
+    logic            ltu_reg;
+    logic            ltu_imm;
+    logic            equal;
 
-    op_b       = use_imm ? imm : b;
-    cmp_b      = is_branch(func) ? b : op_b;
-    lt         = $signed(a) < $signed(cmp_b);
-    ltu        = a < cmp_b;
+    op_b = use_imm ? imm : b;
+    shift = op_b[4:0];
 
-    lane.a     = a;
-    lane.b     = b;
-    lane.taken = 1'b0;
-    case (func)
-      ALU_ADD:                         lane.res = a + op_b;
-      ALU_SUB:                         lane.res = a - op_b;
-      ALU_SLL:                         lane.res = a << op_b[4:0];
-      ALU_SLT:                         lane.res = word_t'(lt);
-      ALU_SLTU:                        lane.res = word_t'(ltu);
-      ALU_XOR:                         lane.res = a ^ op_b;
-      ALU_SRL:                         lane.res = a >> op_b[4:0];
-      ALU_SRA:                         lane.res = word_t'($signed(a) >>> op_b[4:0]);
-      ALU_OR:                          lane.res = a | op_b;
-      ALU_AND:                         lane.res = a & op_b;
-      ALU_LUI:                         lane.res = imm;
-      ALU_AUIPC:                       lane.res = pc_imm;
-      ALU_BEQ: begin
-        lane.res   = pc_imm;
-        lane.taken = a == b;
-      end
-      ALU_BNE: begin
-        lane.res   = pc_imm;
-        lane.taken = a != b;
-      end
-      ALU_BLT: begin
-        lane.res   = pc_imm;
-        lane.taken = lt;
-      end
-      ALU_BGE: begin
-        lane.res   = pc_imm;
-        lane.taken = !lt;
-      end
-      ALU_BLTU: begin
-        lane.res   = pc_imm;
-        lane.taken = ltu;
-      end
-      ALU_BGEU: begin
-        lane.res   = pc_imm;
-        lane.taken = !ltu;
-      end
-      ALU_JAL: begin
-        lane.res   = pc_imm;
-        lane.taken = 1'b1;
-      end
-      ALU_JALR: begin
-        lane.res   = (a + imm) & ~32'd1;
-        lane.taken = 1'b1;
-      end
-      ALU_ID:                          lane.res = id;
-      ALU_CSRRW, ALU_CSRRS, ALU_CSRRC: lane.res = csr;
-      default:                         lane.res = '0;
-    endcase
+    // Sums and differences
+    sum_reg = a + b;
+    sum_imm = a + imm;
+    diff_reg = a - b;
+    diff_imm = a - imm;
+
+    // Compares
+    lt_reg = $signed(a) < $signed(b);
+    lt_imm = $signed(a) < $signed(imm);
+    ltu_reg = a < b;
+    ltu_imm = a < imm;
+    equal = a == b;
+
+    // Result select
+    lane.res = {32{sel.add_reg}} & sum_reg;
+    lane.res |= {32{sel.add_imm}} & sum_imm;
+    lane.res |= {32{sel.sub_reg}} & diff_reg;
+    lane.res |= {32{sel.sub_imm}} & diff_imm;
+    lane.res |= {32{sel.sll}} & (a << shift);
+    lane.res |= {32{sel.srl}} & (a >> shift);
+    lane.res |= {32{sel.sra}} & word_t'($signed(a) >>> shift);
+    lane.res |= {32{sel.logic_xor}} & (a ^ op_b);
+    lane.res |= {32{sel.logic_or}} & (a | op_b);
+    lane.res |= {32{sel.logic_and}} & (a & op_b);
+    lane.res |= {32{sel.lui}} & imm;
+    lane.res |= {32{sel.pc_imm}} & pc_imm;
+    lane.res |= {32{sel.jalr}} & {sum_imm[31:1], 1'b0};
+    lane.res |= {32{sel.id}} & id;
+    lane.res |= {32{sel.csr}} & csr;
+    lane.res[0] |= sel.slt_reg && lt_reg;
+    lane.res[0] |= sel.slt_imm && lt_imm;
+    lane.res[0] |= sel.sltu_reg && ltu_reg;
+    lane.res[0] |= sel.sltu_imm && ltu_imm;
+
+    // Branch outcome
+    lane.taken = (sel.beq && equal) || (sel.bne && !equal) || (sel.blt && lt_reg) ||
+        (sel.bge && !lt_reg) || (sel.bltu && ltu_reg) || (sel.bgeu && !ltu_reg) || sel.jump;
+
+    lane.a = a;
+    lane.b = b;
     return lane;
   endfunction
 
