@@ -91,7 +91,7 @@ critical:
   addi s1, s1, -1
   bnez s1, spin
 
-  // The spin quotients depend on the lock order, which the model takes from the atomic port.
+  // The spin quotients depend on the order in which the warps took the lock.
   add a2, a2, x4
   sct.id t0, SCT_ID_TID
   slli t0, t0, 2
