@@ -112,6 +112,18 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The
   LSU is the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm``
   and ``use_imm`` themselves.
+- Every bank grants its operand reads in turn over twelve slots, slot 3c + o for operand o
+  (rs1, rs2, rs3) of collector unit c. The grant goes to the lowest waiting slot above the one
+  granted last, or to the lowest waiting slot when none is above. A bank that a writeback asks
+  for or writes in a cycle reads no operand then, and its turn stays where it was. An operand
+  that waits for a bank is therefore read after at most 11 reads of other rows of that bank,
+  one for each other slot. The bound counts reads, not cycles, so the cycles that writebacks
+  take from the bank come on top.
+- Every staging register takes the complete units of its pipe (all operands read and their data
+  held) in turn in the same way, over the four units, and its turn moves only when a unit is
+  moved. A complete unit is therefore moved after at most 3 moves of other units into the same
+  staging register. Cycles in which the staging register stays full because its pipe is not
+  ready are not counted.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
