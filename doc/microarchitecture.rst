@@ -107,23 +107,37 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
-  or an unwritten register). It moves a complete instruction into the staging register of its
-  pipe when that is empty, strobes ``collected`` for the unit, and presents the instruction to the
-  pipe as beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The
-  LSU is the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm``
-  and ``use_imm`` themselves.
-- Every bank grants its operand reads in turn over twelve slots, slot 3c + o for operand o
-  (rs1, rs2, rs3) of collector unit c. The grant goes to the lowest waiting slot above the one
-  granted last, or to the lowest waiting slot when none is above. A bank that a writeback asks
-  for or writes in a cycle reads no operand then, and its turn stays where it was. An operand
-  that waits for a bank is therefore read after at most 11 reads of other rows of that bank,
-  one for each other slot. The bound counts reads, not cycles, so the cycles that writebacks
-  take from the bank come on top.
-- Every staging register takes the complete units of its pipe (all operands read and their data
-  held) in turn in the same way, over the four units, and its turn moves only when a unit is
-  moved. A complete unit is therefore moved after at most 3 moves of other units into the same
-  staging register. Cycles in which the staging register stays full because its pipe is not
-  ready are not counted.
+  or an unwritten register). It moves a complete instruction (every operand read and its data
+  held) into the staging register of its pipe when that is empty or sends its last beat in the
+  same cycle, strobes ``collected`` for the unit, and presents the instruction to the pipe as
+  beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
+  the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
+  ``use_imm`` themselves.
+- An operand waits for its bank from the cycle after its issue until the cycle in which the bank
+  reads its row, and its data leaves the bank in the next cycle. Sources that are zero never
+  wait. A unit takes data from all four banks in the same cycle, so its operands in different
+  banks do not wait on each other.
+- A writeback that writes a register takes its bank for one cycle, or for two when it writes
+  part of a row that was written before (the row is read, merged and written). Every per-line
+  LSU writeback takes the bank again. A bank reads no operand in a cycle in which a writeback
+  asks for it or a merge holds it, and reads one in every other cycle in which an operand
+  waits for it.
+- Every bank picks its read among twelve slots, slot 3c + o for operand o (0, 1, 2 for rs1,
+  rs2, rs3) of collector unit c. The pick is the lowest waiting slot above the slot picked
+  last, or the lowest waiting slot when none is above, and after reset the lowest waiting slot.
+  Only the picked slot moves the turn, not the other slots that its read serves. An operand
+  that waits is therefore read after at most 11 reads of other rows of its bank, one for each
+  other slot. The bound counts reads, not cycles. Writebacks have no limit of their own, so a
+  stream of writebacks to one bank holds off its reads for as long as the stream lasts.
+- Every staging register takes a complete unit of its pipe in every cycle in which it is free
+  and one waits. The pick is the lowest complete unit above the unit moved last, or the lowest
+  complete unit when none is above, and after reset the lowest. A complete unit is therefore
+  moved after at most 3 moves of other units into the same staging register. The bound counts
+  moves, so the cycles in which the pipe keeps its staging register full come on top.
+- The picks do not follow issue order, so a younger instruction of a warp can reach its pipe
+  before an older one. This is safe because the scoreboard orders register use, a warp has at
+  most one memory instruction between issue and acceptance, FENCE and CSR instructions are
+  issued alone, and fetch halts a warp after a control instruction.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
