@@ -113,6 +113,9 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
   the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
   ``use_imm`` themselves.
+- Register n of local warp l (n = 32 fp + number) sits in bank (n + l) mod 4, at row 2g + fp,
+  where g is the warp's base granule plus the upper three bits of the number. A row therefore
+  holds one register of one warp.
 - An operand waits for its bank from the cycle after its issue until the cycle in which the bank
   reads its row, and its data leaves the bank in the next cycle. Sources that are zero never
   wait. A unit takes data from all four banks in the same cycle, so its operands in different
