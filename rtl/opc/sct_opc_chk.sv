@@ -50,6 +50,14 @@ module sct_opc_chk
 
   localparam int unsigned AGE_W = $clog2(COLLECT_BOUND + 1);
 
+  localparam int unsigned NUM_SLOTS = NUM_CU * NUM_OPS;  // read requesters per bank
+
+  // Turn bounds, one grant to each other requester
+  localparam int unsigned MOVE_BOUND = NUM_CU - 1;  // moves into one staging register
+  localparam int unsigned READ_BOUND = NUM_SLOTS - 1;  // reads of other rows of one bank
+  localparam int unsigned MOVE_W = $clog2(MOVE_BOUND + 1);
+  localparam int unsigned READ_W = $clog2(READ_BOUND + 1);
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -152,6 +160,126 @@ module sct_opc_chk
 
     a_collected_in_time :
     assert property (age_q < AGE_W'(COLLECT_BOUND));
+
+    // MOVES IN TURN
+    logic              other_move;
+    logic [MOVE_W-1:0] passed_q;  // moves of other units while complete
+
+    always_comb begin
+      other_move = 1'b0;
+      for (int d = 0; d < NUM_CU; d++) begin
+        if (d != c && cu_move[d] && cu_head[d].uop.pipe == cu_head[c].uop.pipe) other_move = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !cu_complete[c] || cu_move[c]) passed_q <= '0;
+      else if (other_move && passed_q != MOVE_W'(MOVE_BOUND)) passed_q <= passed_q + 1'b1;
+    end
+
+    a_move_in_turn :
+    assert property (cu_complete[c] && other_move && !cu_move[c] |->
+                     passed_q < MOVE_W'(MOVE_BOUND));
+
+    // READS IN TURN
+    // A read of the operand's own row serves it, so any other read of its bank is another row.
+    for (genvar o = 0; o < NUM_OPS; o++) begin : g_turn
+      logic              other_read;
+      logic [READ_W-1:0] read_past_q;  // reads of other rows while waiting
+
+      assign other_read = cu_need[c][o] && !cu_grant[c][o] && read_grant[cu_bank[c][o]] != '0;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || !cu_need[c][o]) read_past_q <= '0;
+        else if (other_read && read_past_q != READ_W'(READ_BOUND))
+          read_past_q <= read_past_q + 1'b1;
+      end
+
+      a_read_in_turn :
+      assert property (other_read |-> read_past_q < READ_W'(READ_BOUND));
+    end
+  end
+
+  // BANK TURN
+  // Reference turn of every bank, moved by the picked slot only and not by the slots that the
+  // same read serves.
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_read_turn
+    logic [NUM_SLOTS-1:0] want;
+    logic [NUM_SLOTS-1:0] above_q;  // slots after the last pick
+    logic [NUM_SLOTS-1:0] above_d;
+    logic [NUM_SLOTS-1:0] lowest;
+    logic [NUM_SLOTS-1:0] lowest_above;
+    logic [NUM_SLOTS-1:0] next;
+
+    always_comb begin
+      for (int c = 0; c < NUM_CU; c++) begin
+        for (int o = 0; o < NUM_OPS; o++) begin
+          want[c*NUM_OPS+o] = cu_need[c][o] && cu_bank[c][o] == bank_t'(k);
+        end
+      end
+
+      lowest = '0;
+      lowest_above = '0;
+      for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+        if (want[i]) lowest = NUM_SLOTS'(1) << i;
+        if (want[i] && above_q[i]) lowest_above = NUM_SLOTS'(1) << i;
+      end
+      next = (want & above_q) != '0 ? lowest_above : lowest;
+
+      above_d = '0;
+      for (int i = 1; i < NUM_SLOTS; i++) above_d[i] = above_d[i-1] | read_grant[k][i-1];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) above_q <= '0;
+      else if (read_grant[k] != '0) above_q <= above_d;
+    end
+
+    a_read_picks_turn :
+    assert property (read_grant[k] != '0 |-> read_grant[k] == next);
+
+    a_read_not_idle :
+    assert property (want != '0 && !bank_written[k] |-> read_grant[k] != '0);
+  end
+
+  // STAGING TURN
+  for (genvar q = 0; q < NUM_PIPES; q++) begin : g_move_turn
+    logic [NUM_CU-1:0] want;
+    logic [NUM_CU-1:0] moved;
+    logic [NUM_CU-1:0] above_q;  // units after the last move
+    logic [NUM_CU-1:0] above_d;
+    logic [NUM_CU-1:0] lowest;
+    logic [NUM_CU-1:0] lowest_above;
+    logic [NUM_CU-1:0] next;
+
+    always_comb begin
+      for (int c = 0; c < NUM_CU; c++) begin
+        want[c]  = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q);
+        moved[c] = cu_move[c] && cu_head[c].uop.pipe == pipe_e'(q);
+      end
+
+      lowest = '0;
+      lowest_above = '0;
+      for (int c = NUM_CU - 1; c >= 0; c--) begin
+        if (want[c]) lowest = NUM_CU'(1) << c;
+        if (want[c] && above_q[c]) lowest_above = NUM_CU'(1) << c;
+      end
+      next = (want & above_q) != '0 ? lowest_above : lowest;
+
+      above_d = '0;
+      for (int c = 1; c < NUM_CU; c++) above_d[c] = above_d[c-1] | moved[c-1];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) above_q <= '0;
+      else if (moved != '0) above_q <= above_d;
+    end
+
+    a_move_picks_turn :
+    assert property (moved != '0 |-> moved == next);
+
+    a_move_not_idle :
+    assert property (want != '0 && stage_free[q] |-> moved != '0);
   end
 
   // WRITEBACK HANDSHAKES
