@@ -16,6 +16,8 @@ module tb_opc;
   localparam int unsigned PRESS_BANK = 1;
   localparam int unsigned SFU_UNITS = 2;  // the scheduler's caps on units per pipe
   localparam int unsigned LSU_UNITS = 3;
+  localparam int unsigned MOVE_TURN = NUM_CU - 1;  // moves of other units into one staging register
+  localparam int unsigned READ_TURN = NUM_CU * 3 - 1;  // reads of other rows of one bank
 
   // CLOCK AND RESET
   logic clk;
@@ -126,6 +128,13 @@ module tb_opc;
     assign w_ready[q]         = wb_port[q].ready;
   end
 
+  // BANK PORTS
+  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_bank_view
+    assign bank_access[k] = u_dut.g_bank[k].u_ram.ce_i;
+    assign bank_read[k] = u_dut.g_bank[k].u_ram.ce_i && !u_dut.g_bank[k].u_ram.we_i;
+    assign bank_row[k] = int'(u_dut.g_bank[k].u_ram.addr_i);
+  end
+
   // INSTRUCTIONS
   typedef struct {
     lwarp_id_t     warp;
@@ -153,36 +162,56 @@ module tb_opc;
   int         next_id;
 
   // REGISTER FILE MODEL
-  warp_data_t rf                [    NW]                             [SLOTS];
-  lane_mask_t launch            [    NW];
-  int         base              [    NW];
-  int         nslots            [    NW];
-  bit         live              [    NW];
-  bit         pend              [    NW]                             [SLOTS];
-  int         readers           [    NW]                             [SLOTS];
-  int         in_flight         [    NW];
+  warp_data_t rf                [       NW]                                 [    SLOTS];
+  lane_mask_t launch            [       NW];
+  int         base              [       NW];
+  int         nslots            [       NW];
+  bit         live              [       NW];
+  bit         pend              [       NW]                                 [    SLOTS];
+  int         readers           [       NW]                                 [    SLOTS];
+  int         in_flight         [       NW];
 
   // COLLECTOR AND PIPE STATE
-  bit         cu_busy           [NUM_CU];
-  int         cu_inst           [NUM_CU];
-  int         cu_age            [NUM_CU];
-  int         cu_span           [NUM_CU];  // every cycle since issue
+  bit         cu_busy           [   NUM_CU];
+  int         cu_inst           [   NUM_CU];
+  int         cu_age            [   NUM_CU];
+  int         cu_span           [   NUM_CU];  // every cycle since issue
   int         longest_span;
-  int         wbq               [ PORTS]                             [    $];
-  bit         w_pres            [ PORTS];
-  int         w_id              [ PORTS];
-  int         w_chunk           [ PORTS];
-  bit         rx_half           [ PORTS];
-  int         rx_id             [ PORTS];
-  half_data_t rx_a              [ PORTS];
-  half_data_t rx_b              [ PORTS];
-  half_data_t rx_c              [ PORTS];
-  int         ready_pct         [ PORTS];
+  int         wbq               [    PORTS]                                 [        $];
+  bit         w_pres            [    PORTS];
+  int         w_id              [    PORTS];
+  int         w_chunk           [    PORTS];
+  bit         rx_half           [    PORTS];
+  int         rx_id             [    PORTS];
+  half_data_t rx_a              [    PORTS];
+  half_data_t rx_b              [    PORTS];
+  half_data_t rx_c              [    PORTS];
+  int         ready_pct         [    PORTS];
   bit         release_hold;
+
+  // TURN ORDER
+  // Operand reads are seen at the bank RAM ports and matched to the rows that the units wait
+  // for, using the register layout (bank (n + l) mod 4, row 2g + fp).
+  bit         bank_access       [NUM_BANKS];
+  bit         bank_read         [NUM_BANKS];
+  int         bank_row          [NUM_BANKS];
+  bit         written           [       NW]                                 [    SLOTS];
+  bit         op_wait           [   NUM_CU]                                 [        3];
+  int         op_bank           [   NUM_CU]                                 [        3];
+  int         op_row            [   NUM_CU]                                 [        3];
+  int         op_passed         [   NUM_CU]                                 [        3];
+  int         cu_done_at        [   NUM_CU];  // first complete cycle
+  int         cu_passed         [   NUM_CU];
+  int         most_reads_passed;
+  int         most_moves_passed;
+  bit         read_fresh        [NUM_BANKS];  // no operand read since reset
+  bit         move_fresh        [    PORTS];  // no move since reset
+  int         three_bank_reads;
+  bit         banks_served      [   NUM_CU]                                 [NUM_BANKS];
 
   // ISSUE CONTROL
   bit         random_on;
-  inst_t      directed_q        [     $];
+  inst_t      directed_q        [        $];
   bit         issuing;
   inst_t      issuing_inst;
   int         issuing_id;
@@ -398,13 +427,17 @@ module tb_opc;
     return r;
   endfunction
 
-  // Registers of warp PRESS_WARP in bank PRESS_BANK, four rows of its own for each unit, so
-  // that no read of one unit is shared with another.
-  function automatic reg_t press_reg(int cu, int k);
+  // Registers of warp PRESS_WARP in one bank, four rows of its own for each unit, so that no
+  // read of one unit is shared with another.
+  function automatic reg_t bank_reg(int bank, int cu, int k);
     reg_t r;
     r.fp  = 1'(k >> 1);
-    r.num = 5'(8 * cu + 4 * (k & 1) + ((PRESS_BANK - PRESS_WARP) & 3));
+    r.num = 5'(8 * cu + 4 * (k & 1) + ((bank - PRESS_WARP) & 3));
     return r;
+  endfunction
+
+  function automatic reg_t press_reg(int cu, int k);
+    return bank_reg(PRESS_BANK, cu, k);
   endfunction
 
   // No result, so writebacks never take a bank from the reads.
@@ -464,13 +497,17 @@ module tb_opc;
       for (int s = 0; s < SLOTS; s++) begin
         pend[l][s] = 1'b0;
         readers[l][s] = 0;
+        written[l][s] = 1'b0;
         rf[l][s] = '0;
       end
     end
     for (int c = 0; c < NUM_CU; c++) begin
       cu_busy[c] = 1'b0;
       cu_age[c]  = 0;
+      for (int o = 0; o < 3; o++) op_wait[c][o] = 1'b0;
     end
+    for (int k = 0; k < NUM_BANKS; k++) read_fresh[k] = 1'b1;
+    for (int q = 0; q < PORTS; q++) move_fresh[q] = 1'b1;
     for (int q = 0; q < PORTS; q++) begin
       wbq[q].delete();
       w_pres[q]  = 1'b0;
@@ -575,6 +612,18 @@ module tb_opc;
   end
 
   // MONITOR
+  function automatic bit complete(int c);
+    for (int o = 0; o < 3; o++) begin
+      if (op_wait[c][o]) return 1'b0;
+    end
+    return cycle >= cu_done_at[c];
+  endfunction
+
+  // The staging register takes a unit when it is empty or sends its last beat.
+  function automatic bit stage_free(int q);
+    return !p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]));
+  endfunction
+
   task automatic check_operand(string name, int id, int q, warp_data_t got, warp_data_t want);
     lane_mask_t lanes;
     lanes = launch[int'(insts[id].warp)];
@@ -624,6 +673,8 @@ module tb_opc;
             end
             writes_done++;
             if ((wmask | (w_whole[q] ? ~launch[l] : '0)) != '1) partial_writes++;
+            if ((wmask | (w_whole[q] ? ~launch[l] : '0)) != '0)
+              written[l][slot_of(in.uop.rd)] = 1'b1;
           end
           if (w_last[q]) begin
             if (retire.warp[q] != in.warp || retire.rd[q] != in.uop.rd ||
@@ -648,9 +699,114 @@ module tb_opc;
         end
       end
 
+      // Bank reads in turn
+      // A read that no operand waits for is the first cycle of a merge. The first operand read
+      // after reset goes to the lowest waiting slot.
+      for (int c = 0; c < NUM_CU; c++) begin
+        for (int k = 0; k < NUM_BANKS; k++) banks_served[c][k] = 1'b0;
+      end
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        bit operand_read;
+        int first_slot;
+        operand_read = 1'b0;
+        first_slot   = -1;
+        for (int c = 0; c < NUM_CU; c++) begin
+          for (int o = 0; o < 3; o++) begin
+            if (cu_busy[c] && op_wait[c][o] && op_bank[c][o] == k) begin
+              if (!bank_access[k])
+                fail($sformatf("bank %0d idle while unit %0d operand %0d waits", k, c, o));
+              if (bank_read[k] && op_row[c][o] == bank_row[k]) operand_read = 1'b1;
+              if (first_slot < 0) first_slot = 3 * c + o;
+            end
+          end
+        end
+        if (operand_read && read_fresh[k]) begin
+          read_fresh[k] = 1'b0;
+          if (op_row[first_slot/3][first_slot%3] != bank_row[k])
+            fail($sformatf("first read of bank %0d after reset skips slot %0d", k, first_slot));
+        end
+        if (operand_read) begin
+          for (int c = 0; c < NUM_CU; c++) begin
+            for (int o = 0; o < 3; o++) begin
+              if (cu_busy[c] && op_wait[c][o] && op_bank[c][o] == k) begin
+                if (op_row[c][o] == bank_row[k]) begin
+                  op_wait[c][o] = 1'b0;
+                  banks_served[c][k] = 1'b1;
+                  if (cycle + 2 > cu_done_at[c]) cu_done_at[c] = cycle + 2;
+                end else begin
+                  op_passed[c][o]++;
+                  if (op_passed[c][o] > most_reads_passed) most_reads_passed = op_passed[c][o];
+                  if (op_passed[c][o] == READ_TURN + 1)
+                    fail($sformatf(
+                         "unit %0d operand %0d passed over by %0d reads of bank %0d",
+                         c,
+                         o,
+                         op_passed[c][o],
+                         k
+                         ));
+                end
+              end
+            end
+          end
+        end
+      end
+
+      for (int c = 0; c < NUM_CU; c++) begin
+        int served;
+        served = 0;
+        for (int k = 0; k < NUM_BANKS; k++) served += int'(banks_served[c][k]);
+        if (served == 3) three_bank_reads++;
+      end
+
+      // Moves in turn
+      // The first move into a staging register after reset takes the lowest complete unit.
+      for (int q = 0; q < PORTS; q++) begin
+        int first_unit;
+        first_unit = -1;
+        for (int c = NUM_CU - 1; c >= 0; c--) begin
+          if (cu_busy[c] && complete(c) && insts[cu_inst[c]].pipe == q) first_unit = c;
+        end
+        if (move_fresh[q] && first_unit >= 0 && issue.collected != '0) begin
+          for (int d = 0; d < NUM_CU; d++) begin
+            if (issue.collected[d] && cu_busy[d] && insts[cu_inst[d]].pipe == q) begin
+              move_fresh[q] = 1'b0;
+              if (d != first_unit)
+                fail($sformatf(
+                     "first move into pipe %0d after reset takes unit %0d before %0d",
+                     q,
+                     d,
+                     first_unit
+                     ));
+            end
+          end
+        end
+      end
+
+      for (int c = 0; c < NUM_CU; c++) begin
+        if (cu_busy[c] && !issue.collected[c] && complete(c)) begin
+          int q;
+          bit moved;
+          q = insts[cu_inst[c]].pipe;
+          moved = 1'b0;
+          for (int d = 0; d < NUM_CU; d++) begin
+            if (issue.collected[d] && cu_busy[d] && insts[cu_inst[d]].pipe == q) begin
+              moved = 1'b1;
+              cu_passed[c]++;
+              if (cu_passed[c] > most_moves_passed) most_moves_passed = cu_passed[c];
+              if (cu_passed[c] == MOVE_TURN + 1)
+                fail($sformatf("unit %0d passed over by %0d moves into pipe %0d", c, cu_passed[c], q
+                     ));
+            end
+          end
+          if (!moved && stage_free(q))
+            fail($sformatf("unit %0d complete but not moved into the free pipe %0d", c, q));
+        end
+      end
+
       // Collected units
       for (int c = 0; c < NUM_CU; c++) begin
         if (issue.collected[c]) begin
+          if (cu_busy[c] && !complete(c)) fail($sformatf("unit %0d moved before complete", c));
           if (!cu_busy[c]) begin
             fail($sformatf("collected strobe for idle unit %0d", c));
           end else begin
@@ -677,7 +833,7 @@ module tb_opc;
           int q;
           q = insts[cu_inst[c]].pipe;
           cu_span[c]++;
-          if (!p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]))) begin
+          if (stage_free(q)) begin
             cu_age[c]++;
             if (cu_age[c] == COLLECT_LIMIT) fail($sformatf("unit %0d never collected", c));
           end
@@ -694,18 +850,26 @@ module tb_opc;
         if (cu_busy[issuing_cu]) fail("issue into a busy unit");
         cu_busy[issuing_cu] = 1'b1;
         cu_inst[issuing_cu] = issuing_id;
-        cu_age[issuing_cu]  = 0;
+        cu_age[issuing_cu] = 0;
         cu_span[issuing_cu] = 0;
-        insts[issuing_id]   = in;
+        cu_done_at[issuing_cu] = cycle + 1;
+        cu_passed[issuing_cu] = 0;
+        insts[issuing_id] = in;
         if (in.uop.rs1_re) readers[l][slot_of(in.uop.rs1)]++;
         if (in.uop.rs2_re) readers[l][slot_of(in.uop.rs2)]++;
         if (in.uop.rs3_re) readers[l][slot_of(in.uop.rs3)]++;
         for (int o = 0; o < 3; o++) begin
           reg_t r;
           bit   re;
+          int   granule;
           r  = o == 0 ? in.uop.rs1 : o == 1 ? in.uop.rs2 : in.uop.rs3;
           re = o == 0 ? in.uop.rs1_re : o == 1 ? in.uop.rs2_re : in.uop.rs3_re;
           if (re && retiring_now(l, r)) read_after_retire++;
+          granule = (base[l] + int'(r.num[4:2])) % (1 << GRANULE_W);
+          op_wait[issuing_cu][o] = re && !is_x0(r) && written[l][slot_of(r)];
+          op_bank[issuing_cu][o] = (int'(r.num) + l) % NUM_BANKS;
+          op_row[issuing_cu][o] = 2 * granule + int'(r.fp);
+          op_passed[issuing_cu][o] = 0;
         end
         if (in.uop.rd_we && !is_x0(in.uop.rd)) pend[l][slot_of(in.uop.rd)] = 1'b1;
         in_flight[l]++;
@@ -769,7 +933,10 @@ module tb_opc;
         launch[l] = init_mask;
         base[l] = init_base;
         nslots[l] = init_granules * 4;
-        for (int s = 0; s < SLOTS; s++) rf[l][s] = '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          rf[l][s] = '0;
+          written[l][s] = 1'b0;
+        end
         init_on = 1'b0;
       end
 
@@ -862,6 +1029,37 @@ module tb_opc;
       fail($sformatf("pipe %0d pressure moved only %0d instructions", q, press_moves));
   endtask
 
+  // Merges on the writeback ports hold a bank while four FMA instructions issue, so that every
+  // operand waits when the bank opens. No merge goes to the FMA pipe, so the first FMA moves
+  // after reset are the four units. With one_row every operand names the same register and one
+  // read completes all four units at once.
+  task automatic hold_and_read(int bank, bit one_row);
+    int pipes[NUM_CU] = '{0, 2, 3, 0};
+    for (int q = 0; q < PORTS; q++) ready_pct[q] = 100;
+    release_hold = 1'b0;
+    for (int c = 0; c < NUM_CU; c++) begin
+      inst_t wr;
+      wr = write_inst(PRESS_WARP, bank_reg(bank, c, 3), 32'h0000_ffff, pipes[c], 1'b1);
+      wr.hold = 1'b1;
+      directed_q.push_back(wr);
+    end
+    while (wbq[0].size() + wbq[1].size() + wbq[2].size() + wbq[3].size() < NUM_CU) @(posedge clk);
+    for (int c = 0; c < NUM_CU; c++) begin
+      inst_t rd;
+      if (one_row) begin
+        rd = read_inst(PRESS_WARP, bank_reg(bank, 0, 0), bank_reg(bank, 0, 0), bank_reg(bank, 0, 0),
+                       1);
+      end else begin
+        rd = read_inst(PRESS_WARP, bank_reg(bank, c, 0), bank_reg(bank, c, 1), bank_reg(bank, c, 2),
+                       1);
+      end
+      rd.trigger = c == 0;
+      directed_q.push_back(rd);
+    end
+    drain();
+    release_hold = 1'b0;
+  endtask
+
   // Granules per warp, 32 for every eight warps, the base granules running upwards.
   int granule_plan[8] = '{8, 4, 4, 2, 4, 4, 2, 4};
 
@@ -897,10 +1095,13 @@ module tb_opc;
   int conflicts_before;
 
   initial begin
-    rst_n   = 1'b0;
-    cycle   = 0;
+    rst_n = 1'b0;
+    cycle = 0;
     next_id = 1;
-    errors  = 0;
+    errors = 0;
+    most_reads_passed = 0;
+    most_moves_passed = 0;
+    three_bank_reads = 0;
     for (int q = 0; q < PORTS; q++) begin
       ready_pct[q] = 70;
       w_chunk[q]   = 0;
@@ -1062,6 +1263,47 @@ module tb_opc;
     for (int q = 0; q < PORTS; q++) press(q, 1'b0);
     press(1, 1'b1);
     press(0, 1'b1);
+
+    // Twelve operands waiting for one bank, so the last one served sees the other 11 reads
+    $display("full bank turn");
+    begin
+      int most_before;
+      most_before = most_reads_passed;
+      most_reads_passed = 0;
+      hold_and_read(PRESS_BANK, 1'b0);
+      $display("full bank turn: last operand passed over by %0d reads", most_reads_passed);
+      if (most_reads_passed != READ_TURN)
+        fail($sformatf("full bank turn reached %0d reads of other rows", most_reads_passed));
+      if (most_before > most_reads_passed) most_reads_passed = most_before;
+    end
+    for (int q = 0; q < PORTS; q++) ready_pct[q] = 80;
+    read_all();
+
+    // Picks after reset
+    // Four units of one pipe complete together, then twelve slots of a second bank wait at once.
+    $display("picks after reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    clear_state();
+    for (int q = 0; q < PORTS; q++) w_chunk[q] = 0;
+    first_launch();
+    for (int b = PRESS_BANK; b <= PRESS_BANK + 1; b++) begin
+      for (int c = 0; c < NUM_CU; c++) begin
+        for (int k = 0; k < 4; k++) begin
+          directed_q.push_back(write_inst(PRESS_WARP, bank_reg(b, c, k), '1, 0, 1'b1));
+        end
+      end
+    end
+    drain();
+    hold_and_read(PRESS_BANK, 1'b1);
+    hold_and_read(PRESS_BANK + 1, 1'b0);
+    for (int p = 0; p < 2; p++) begin
+      if (read_fresh[PRESS_BANK+p])
+        fail($sformatf("no read of bank %0d after reset", PRESS_BANK + p));
+    end
+    if (move_fresh[1]) fail("no move into the FMA pipe after reset");
+    launch_all();
     for (int q = 0; q < PORTS; q++) ready_pct[q] = 80;
     read_all();
 
@@ -1090,8 +1332,13 @@ module tb_opc;
     $display("zero reads %0d, conflict cycles %0d, unit reuse in collected cycle %0d", zero_reads,
              conflicts, same_cycle_reuse);
     $display("reads issued in their source's retire cycle %0d", read_after_retire);
+    $display("most passed over: %0d reads of other rows, %0d moves of other units",
+             most_reads_passed, most_moves_passed);
+    $display("units read from three banks in one cycle %0d", three_bank_reads);
+    if (most_moves_passed != MOVE_TURN)
+      fail($sformatf("no unit waited out a full turn of %0d moves", MOVE_TURN));
     if (operand_checks < 1000 || partial_writes < 100 || conflicts < 100 || retired < 1000 ||
-        same_cycle_reuse == 0 || read_after_retire == 0)
+        same_cycle_reuse == 0 || read_after_retire == 0 || three_bank_reads == 0)
       fail("traffic too thin to trust the result");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
