@@ -5,7 +5,8 @@ The plan of the core was reviewed before design work by reviewers who had only t
 requirements and the plan. They worked concrete cases through it and reported each fault with
 the case that shows it. A second review of the plan followed later with the same rules, and
 each later change of the architecture (the full-warp LSU input, the divide queue of the integer
-pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one) was reviewed the same way, by a reviewer who had only the requirements and the change. The
+pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
+collector's bank reads and moves) was reviewed the same way, by a reviewer who had only the requirements and the change. The
 table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -209,7 +210,8 @@ not exist yet says so.
        marked warp waits for at most 15 divides of other warps (7 in the Small build).
      - Assertions ``a_div_turn`` and ``a_div_from_waiting`` of the scheduler checker in every
        run; scheduler unit test (divide turns), which a copy of the scheduler without the turn
-       fails. The lock case is not built as a kernel.
+       fails. Top-level tests ``div_turn_lock``, ``div_turn_lock_large``,
+       ``div_turn_lock_shared`` and ``div_turn_lock_shared_large`` build the lock case.
    * - DR-25
      - A divide that is counted and never started takes a credit for good: a DIV to x0 retired
        from the main pipe, a trapping divide counted at issue, or an abort that cancels the issue
@@ -325,6 +327,92 @@ not exist yet says so.
        MSHRs that a fence waits for.
      - Top-level test ``stale_reorder``, whose trace shows the fresh AR three cycles after the
        stale MSHR's last beat on both builds.
+   * - DR-37
+     - A unit waits for a row of bank b while other warps issue instructions that read no
+       register and write bank b (``lui`` on the integer pipe, ``fcvt.s.w`` from x0 on the FMA
+       pipe). Writebacks take the bank first, so the read can wait as long as the stream lasts.
+     - high
+     - None in the RTL. Writeback first is the rule of the requirements, and the notes now say
+       that a writeback stream to one bank holds off its reads while it lasts. The wait is
+       bounded in reads of other rows, not in cycles.
+     - Not covered in cycles. Listed as a known issue (collector-writeback-first).
+   * - DR-38
+     - The notes did not define when an operand waits, which operands never wait, or when the
+       wait ends, so a slot could be read twice.
+     - medium
+     - An operand waits from the cycle after its issue until the cycle of its read. Sources
+       read as zero never wait. Slot o is 0, 1 and 2 for rs1, rs2 and rs3.
+     - Assertions ``a_grant_needed``, ``a_need_update`` and ``a_grant_lands`` of the collector
+       checker; the collector testbench fails a move before every expected read.
+   * - DR-39
+     - If the turn moved to the last slot that a shared read serves, rather than to the slot
+       picked, a waiting slot could be skipped on every pass.
+     - medium
+     - The notes now say that the turn moves to the picked slot only.
+     - Assertion ``a_read_picks_turn`` on every pick, in the collector testbench and every top-
+       level run. The directed pattern of the finding is not built.
+   * - DR-40
+     - The reset value of the turns was not given, so the grant order after reset was open.
+     - low
+     - After reset the first pick goes to the lowest waiting slot or unit.
+     - Collector testbench phase with picks after reset; ``a_read_picks_turn`` and
+       ``a_move_picks_turn``.
+   * - DR-41
+     - It was unclear which cycles a writeback takes from a bank, and whether each per-line LSU
+       writeback takes it again.
+     - low
+     - A direct write takes one cycle, a merge two, and every per-line LSU writeback takes the
+       bank again. The notes say so.
+     - Collector testbench directed case of three sources in one bank with a writeback (at
+       least four conflict cycles); no cycle-exact model of the collector exists.
+   * - DR-42
+     - Neither bound catches a bank or staging register left idle while work waits, because an
+       idle cycle is neither a read nor a move.
+     - medium
+     - The notes now say that a bank that no writeback takes reads in every cycle in which a
+       slot waits, and that an empty staging register takes a complete unit in that cycle.
+     - Assertions ``a_read_not_idle`` and ``a_move_not_idle``, and the idle checks of the
+       collector testbench. Not in the formal proof (listed, collector-turn-formal).
+   * - DR-43
+     - Moves in turn let a younger instruction of a warp reach its pipe before an older one,
+       for example a load before an older store to the same address.
+     - low
+     - Not a fault. Only one memory instruction of a warp is between issue and acceptance,
+       FENCE and CSR instructions issue alone, fetch stops a warp after a control instruction,
+       and the scoreboard orders register use. The notes now say so.
+     - Top-level memory tests against the reference model; no directed test of this case.
+   * - DR-44
+     - If a unit could move only after the staging register is empty, every two-beat
+       instruction would leave an idle cycle and the FMA pipe would stay below its 95% target.
+     - low
+     - A unit can move in the cycle the last beat is taken. The notes now say so.
+     - ``fma_peak`` (97.9% Small) and ``fma_random`` (98.6% Small).
+   * - DR-45
+     - The bound per bank holds for a unit that waits on several banks only if a unit takes
+       data from every bank in one cycle.
+     - low
+     - The notes now say that a unit takes data from all four banks in the same cycle.
+     - The collector testbench requires at least one unit read from three banks in one cycle.
+       No bound from issue to ``collected`` beyond ``a_collected_in_time``.
+   * - DR-46
+     - The effect of an abort on units that still wait was not stated.
+     - low
+     - No change. Instructions past issue finish normally (notes, Launch and abort), and the
+       collector takes no abort input.
+     - Existing abort tests (``abort_store``, ``trap_mixed``) with the new assertions in every
+       run.
+   * - DR-47
+     - The sentence on uncounted staging cycles hinted that some cycles were counted, and "in
+       the same way" was not spelled out.
+     - low
+     - The pick rule of the staging register is written out, and the sentence says that the
+       bound counts moves.
+     - ``a_move_in_turn``.
+   * - DR-48
+     - The FMA targets should be measured again with the rule in place.
+     - low
+     - The RTL did not change, because the rule describes it.
+     - ``fma_peak`` and ``fma_random`` on both builds, with the new assertions.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

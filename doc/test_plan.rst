@@ -28,6 +28,13 @@ Invariants
        allocated or freed twice); L1D unit testbench; harness retire checks
    * - One access per register bank per cycle, no operand lost or duplicated
      - sct_opc_chk; formal proof of sct_opc
+   * - Collector bank reads and moves in turn (at most 11 reads of other rows, 3 moves of other
+       units), no idle bank or staging register while work waits
+     - sct_opc_chk (``a_read_picks_turn``, ``a_read_in_turn``, ``a_read_not_idle``,
+       ``a_move_picks_turn``, ``a_move_in_turn``, ``a_move_not_idle``); collector unit testbench
+       (pipe pressure, full bank turn, picks after reset)
+   * - No issue of a warp after its precise trap
+     - Top-level harness (issue trace), every run; ``trap_behind``, ``trap_behind_fault``
 
 Corner cases of the requirements
 --------------------------------
