@@ -65,6 +65,20 @@ package sct_fp_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
+    logic [4:0] count;
+    logic found;
+    count = 5'(MANT_W);
+    found = 1'b0;
+    for (int i = MANT_W - 1; i >= 0; i--) begin
+      if (!found && value[i]) begin
+        count = 5'(MANT_W - 1 - i);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
   // Whether the magnitude moves up by one unit in the last place.
   function automatic logic round_up(input logic [2:0] rm, input logic sign, input logic lsb,
                                     input logic guard, input logic sticky);
@@ -146,6 +160,42 @@ package sct_fp_pkg;
       flags[FLAG_UF] = flags[FLAG_NX] && (biased < 12'sd1) && !carry_to_normal;
     end
     return {flags, result};
+  endfunction
+
+  // DENORMALIZE
+  // The first steps of round_pack, for pipes that register the rounding decision before the
+  // increment. The biased exponent is the one a normalized significand would take.
+  localparam int unsigned BIASED_W = 12;
+  localparam int unsigned EXP_FIELD_W = EXP_W + 2;  // exponent field with carry and overflow room
+
+  typedef struct packed {
+    logic [EXP_FIELD_W-1:0] exp_field;
+    logic [SIG_W-1:0]       sig;
+    logic                   sticky;     // every bit below the guard bit, and the sticky input
+  } denorm_t;
+
+  function automatic denorm_t denormalize(input logic signed [BIASED_W-1:0] biased,
+                                          input logic [SIG_W-1:0] sig, input logic sticky_in);
+    denorm_t out;
+    logic [BIASED_W-1:0] denorm;
+    logic [SIG_W-1:0] lost;
+
+    denorm = BIASED_W'(BIASED_W'(1) - biased);
+    out.sig = sig;
+    lost = '0;
+    out.exp_field = biased[EXP_FIELD_W-1:0];
+    if (biased < BIASED_W'(1)) begin
+      out.exp_field = '0;
+      if (denorm >= BIASED_W'(SIG_W)) begin
+        out.sig = '0;
+        lost = sig;
+      end else begin
+        out.sig = sig >> denorm;
+        lost = sig << (BIASED_W'(SIG_W) - denorm);
+      end
+    end
+    out.sticky = sticky_in || (lost != '0) || (out.sig[SIG_LSB-2:0] != '0);
+    return out;
   endfunction
 
 endpackage

@@ -53,20 +53,6 @@ module sct_sfu_approx
     logic      special_valid;
   } side_t;
 
-  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
-    logic [4:0] count;
-    logic found;
-    count = 5'(MANT_W);
-    found = 1'b0;
-    for (int i = MANT_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = 5'(MANT_W - 1 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   function automatic logic [LZC_W-1:0] lead_zeros64(input logic [MAG_W-1:0] value);
     logic [LZC_W-1:0] count;
     logic found;
@@ -598,43 +584,23 @@ module sct_sfu_approx
   end
 
   // STAGE 14: DENORMALIZE, ROUNDING DECISION
-  // The same steps as the package's round_pack for round to nearest even, split over two
-  // stages. The approximate functions raise no flags, so none are formed.
-  localparam int unsigned FIELD_W = EXP_W + 2;
-
+  // The approximate functions round to nearest even and raise no flags.
   sexp_t biased;
-  logic [SEXP_W-1:0] denorm;
-  logic [SIG_W-1:0] shifted;
-  logic [SIG_W-1:0] lost;
-  logic [FIELD_W-1:0] exp_field;
-  logic sticky;
+  denorm_t denormal;
   logic up;
 
   always_comb begin
     biased = s13_exp_base_q - sexp_t'({1'b0, s13_zeros_q});
-    denorm = SEXP_W'(sexp_t'(1) - biased);
-    shifted = s13_sig_q;
-    lost = '0;
-    exp_field = biased[FIELD_W-1:0];
-    if (biased < sexp_t'(1)) begin
-      exp_field = '0;
-      if (denorm >= SEXP_W'(SIG_W)) begin
-        shifted = '0;
-        lost = s13_sig_q;
-      end else begin
-        shifted = s13_sig_q >> denorm;
-        lost = s13_sig_q << (SEXP_W'(SIG_W) - denorm);
-      end
-    end
-    sticky = s13_sticky_q || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
-    up = round_up(RM_RNE, s13_sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+    denormal = denormalize(biased, s13_sig_q, s13_sticky_q);
+    up = round_up(RM_RNE, s13_sign_q, denormal.sig[SIG_LSB], denormal.sig[SIG_LSB-1],
+                  denormal.sticky);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the special result is still needed here.
   side_t side14_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FIELD_W+FRAC_W-1:0] s14_unrounded_q;
+  logic [EXP_FIELD_W+FRAC_W-1:0] s14_unrounded_q;
   logic s14_up_q;
   logic s14_zero_q;
   logic s14_sign_q;
@@ -642,7 +608,7 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side14_q <= side13_q;
-      s14_unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
+      s14_unrounded_q <= {denormal.exp_field, denormal.sig[SIG_W-2:SIG_LSB]};
       s14_up_q <= up;
       s14_zero_q <= s13_zero_q;
       s14_sign_q <= s13_sign_q;
@@ -650,14 +616,14 @@ module sct_sfu_approx
   end
 
   // STAGE 15: ROUND AND PACK
-  logic [FIELD_W+FRAC_W-1:0] rounded;
+  logic [EXP_FIELD_W+FRAC_W-1:0] rounded;
   word_t final_result;
 
   always_comb begin
-    rounded = s14_unrounded_q + (FIELD_W + FRAC_W)'(s14_up_q);
+    rounded = s14_unrounded_q + (EXP_FIELD_W + FRAC_W)'(s14_up_q);
     if (side14_q.special_valid) final_result = side14_q.special;
     else if (s14_zero_q) final_result = {s14_sign_q, 31'd0};
-    else if (rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX))
+    else if (rounded[EXP_FIELD_W+FRAC_W-1:FRAC_W] >= EXP_FIELD_W'(EXP_MAX))
       final_result = overflow_value(RM_RNE, s14_sign_q);
     else final_result = {s14_sign_q, rounded[EXP_W+FRAC_W-1:0]};
   end

@@ -35,20 +35,6 @@ module sct_sfu_divsqrt
     STATE_DONE
   } state_e;
 
-  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
-    logic [4:0] count;
-    logic found;
-    count = 5'(MANT_W);
-    found = 1'b0;
-    for (int i = MANT_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = 5'(MANT_W - 1 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   state_e state_q;
   logic [COUNT_W-1:0] count_q;
   logic sqrt_q;
@@ -239,65 +225,46 @@ module sct_sfu_divsqrt
   end
 
   // ROUNDING
-  // The steps of the package's round_pack, split at the rounding decision. The shift and the
-  // decision are registered in the round state, and the increment and the overflow check
-  // follow in the done state.
-  localparam int unsigned FIELD_W = EXP_W + 2;
-
+  // The shift and the rounding decision are registered in the round state, and the increment
+  // and the overflow check follow in the done state.
   logic [SIG_W-1:0] sig;
   logic sig_sticky;
   sexp_t biased;
-  logic [SEXP_W-1:0] denorm;
-  logic [SIG_W-1:0] shifted;
-  logic [SIG_W-1:0] lost;
-  logic [FIELD_W-1:0] exp_field;
-  logic sticky;
+  denorm_t denormal;
   logic carry_to_normal;
 
   always_comb begin
     sig = {root_q, (SIG_W - ROOT_W)'(0)};
     sig_sticky = rem_q != '0;
     biased = exp_q + sexp_t'(BIAS);
-    denorm = SEXP_W'(sexp_t'(1) - biased);
-    shifted = sig;
-    lost = '0;
-    exp_field = biased[FIELD_W-1:0];
-    if (biased < sexp_t'(1)) begin
-      exp_field = '0;
-      if (denorm >= SEXP_W'(SIG_W)) begin
-        shifted = '0;
-        lost = sig;
-      end else begin
-        shifted = sig >> denorm;
-        lost = sig << (SEXP_W'(SIG_W) - denorm);
-      end
-    end
-    sticky = sig_sticky || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
+    denormal = denormalize(biased, sig, sig_sticky);
     carry_to_normal = (biased == '0) && (&sig[SIG_W-1:SIG_LSB]) && round_up(
         rm_q, sign_q, sig[SIG_LSB], sig[SIG_LSB-1], sig_sticky || (sig[SIG_LSB-2:0] != '0));
   end
 
-  logic [FIELD_W+FRAC_W-1:0] unrounded_q;
+  logic [EXP_FIELD_W+FRAC_W-1:0] unrounded_q;
   logic up_q;
   logic inexact_q;
   logic tiny_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == STATE_ROUND) begin
-      unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
-      up_q <= round_up(rm_q, sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
-      inexact_q <= shifted[SIG_LSB-1] || sticky;
+      unrounded_q <= {denormal.exp_field, denormal.sig[SIG_W-2:SIG_LSB]};
+      up_q <= round_up(
+          rm_q, sign_q, denormal.sig[SIG_LSB], denormal.sig[SIG_LSB-1], denormal.sticky
+      );
+      inexact_q <= denormal.sig[SIG_LSB-1] || denormal.sticky;
       tiny_q <= (biased < sexp_t'(1)) && !carry_to_normal;
     end
   end
 
-  logic [FIELD_W+FRAC_W-1:0] rounded;
+  logic [EXP_FIELD_W+FRAC_W-1:0] rounded;
   logic overflow;
   logic [4:0] round_flags;
 
   always_comb begin
-    rounded = unrounded_q + (FIELD_W + FRAC_W)'(up_q);
-    overflow = rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX);
+    rounded = unrounded_q + (EXP_FIELD_W + FRAC_W)'(up_q);
+    overflow = rounded[EXP_FIELD_W+FRAC_W-1:FRAC_W] >= EXP_FIELD_W'(EXP_MAX);
     round_flags = '0;
     round_flags[FLAG_NX] = inexact_q || overflow;
     round_flags[FLAG_OF] = overflow;
