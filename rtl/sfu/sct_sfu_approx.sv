@@ -24,8 +24,10 @@ module sct_sfu_approx
   localparam int unsigned COEF_FRAC = 31;
   localparam int unsigned LIN_W = C1_W + DX_W + 1;
   localparam int unsigned QUAD_W = C2_W + 2 * DQ_W + 1;
-  localparam int unsigned DX_PIECE_W = 7;  // offset bits of the low and middle linear products
-  localparam int unsigned DX_HI_W = DX_W - 2 * DX_PIECE_W;
+  localparam int unsigned C1_LO_W = 14;  // coefficient bits of the low linear products
+  localparam int unsigned C1_HI_W = C1_W - C1_LO_W;
+  localparam int unsigned DX_LO_W = 11;  // offset bits of the low linear products
+  localparam int unsigned DX_HI_W = DX_W - DX_LO_W;
   localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
   localparam int unsigned TURN_K_W = PROD_W - MANT_W;
   localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the low turns product
@@ -376,14 +378,25 @@ module sct_sfu_approx
   end
 
   // STAGE 6: PARTIAL PRODUCTS
-  // The linear product is taken in three pieces of the offset and the quadratic one in two
-  // halves of the square, all summed in the next stage, so that no stage holds a whole 28 x 23
-  // or 20 x 33 multiply. Two offset halves left the final carry chain too long for the cycle.
+  // The linear product is taken as four products of coefficient and offset halves and the
+  // quadratic one in two halves of the square, all summed in the next stage. Any piece of the
+  // offset times the whole 28-bit coefficient left a carry chain too long for the cycle.
+  logic signed [C1_HI_W-1:0] c1_high;
+  logic [C1_LO_W-1:0] c1_low;
+  logic [DX_HI_W-1:0] offset_high;
+  logic [DX_LO_W-1:0] offset_low;
+
+  assign c1_high = s5_c1_q[C1_W-1:C1_LO_W];
+  assign c1_low = s5_c1_q[C1_LO_W-1:0];
+  assign offset_high = s5_offset_q[DX_W-1:DX_LO_W];
+  assign offset_low = s5_offset_q[DX_LO_W-1:0];
+
   side_t side6_q;
   logic signed [C0_W-1:0] s6_c0_q;
-  logic signed [C1_W+DX_HI_W:0] s6_linear_high_q;
-  logic signed [C1_W+DX_PIECE_W:0] s6_linear_middle_q;
-  logic signed [C1_W+DX_PIECE_W:0] s6_linear_low_q;
+  logic signed [C1_HI_W+DX_HI_W:0] s6_linear_high_high_q;  // coefficient half, offset half
+  logic signed [C1_HI_W+DX_LO_W:0] s6_linear_high_low_q;
+  logic [C1_LO_W+DX_HI_W-1:0] s6_linear_low_high_q;
+  logic [C1_LO_W+DX_LO_W-1:0] s6_linear_low_low_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_high_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_low_q;
   logic s6_peak_q;
@@ -396,9 +409,10 @@ module sct_sfu_approx
     if (advance_i) begin
       side6_q <= side5_q;
       s6_c0_q <= s5_c0_q;
-      s6_linear_high_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_W-1:2*DX_PIECE_W]});
-      s6_linear_middle_q <= s5_c1_q * $signed({1'b0, s5_offset_q[2*DX_PIECE_W-1:DX_PIECE_W]});
-      s6_linear_low_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_PIECE_W-1:0]});
+      s6_linear_high_high_q <= c1_high * $signed({1'b0, offset_high});
+      s6_linear_high_low_q <= c1_high * $signed({1'b0, offset_low});
+      s6_linear_low_high_q <= c1_low * offset_high;
+      s6_linear_low_low_q <= c1_low * offset_low;
       s6_quadratic_high_q <= s5_c2_q * $signed({1'b0, s5_square_q[2*DQ_W-1:DQ_LO_W]});
       s6_quadratic_low_q <= s5_c2_q * $signed({1'b0, s5_square_q[DQ_LO_W-1:0]});
       s6_peak_q <= s5_peak_q;
@@ -414,8 +428,9 @@ module sct_sfu_approx
   logic signed [QUAD_W-1:0] quadratic;
 
   always_comb begin
-    linear = (LIN_W'(s6_linear_high_q) <<< (2 * DX_PIECE_W)) +
-        (LIN_W'(s6_linear_middle_q) <<< DX_PIECE_W) + LIN_W'(s6_linear_low_q);
+    linear = (LIN_W'(s6_linear_high_high_q) <<< (C1_LO_W + DX_LO_W)) +
+        (LIN_W'(s6_linear_high_low_q) <<< C1_LO_W) + (LIN_W'(s6_linear_low_high_q) << DX_LO_W) +
+        LIN_W'(s6_linear_low_low_q);
     quadratic = (QUAD_W'(s6_quadratic_high_q) <<< DQ_LO_W) + QUAD_W'(s6_quadratic_low_q);
   end
 
@@ -555,13 +570,21 @@ module sct_sfu_approx
 
   // STAGE 13: NORMALIZE
   // The exponent is finished in the next stage, so the shift count is not also subtracted here.
+  // The sticky bit does not wait for the shift. A bit falls below the kept significand when a
+  // set bit stands at least SIG_W places above it.
   localparam int signed PACK_BIAS = MAG_W - 1 + BIAS;
+  localparam int unsigned LOST_W = MAG_W - SIG_W;
 
-  logic [LZC_W-1:0] mag_zeros;
-  logic [MAG_W-1:0] mag_shifted;
+  logic [ LZC_W-1:0] mag_zeros;
+  logic [ SIG_W-1:0] mag_top;
+  logic [LOST_W-1:0] covered;  // bit i: a bit at or above i + SIG_W is set
 
-  assign mag_zeros   = lead_zeros64(s12_magnitude_q);
-  assign mag_shifted = s12_magnitude_q << mag_zeros;
+  assign mag_zeros = lead_zeros64(s12_magnitude_q);
+  assign mag_top   = SIG_W'((s12_magnitude_q << mag_zeros) >> LOST_W);
+
+  always_comb begin
+    for (int i = 0; i < LOST_W; i++) covered[i] = |(s12_magnitude_q >> (i + SIG_W));
+  end
 
   side_t side13_q;
   logic [SIG_W-1:0] s13_sig_q;
@@ -574,8 +597,8 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side13_q <= side12_q;
-      s13_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
-      s13_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
+      s13_sig_q <= mag_top;
+      s13_sticky_q <= (s12_magnitude_q[LOST_W-1:0] & covered) != '0;
       s13_zero_q <= s12_magnitude_q == '0;
       s13_exp_base_q <= s12_result_exp_q + sexp_t'(PACK_BIAS);
       s13_zeros_q <= mag_zeros;
