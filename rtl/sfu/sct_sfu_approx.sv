@@ -55,18 +55,22 @@ module sct_sfu_approx
     logic      special_valid;
   } side_t;
 
+  // Counted as a tree of halves, with the upper half's count taken unless it is all zero, so
+  // that the normalizing shift does not wait on a chain of 64 priority steps.
   function automatic logic [LZC_W-1:0] lead_zeros64(input logic [MAG_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    logic found;
-    count = LZC_W'(MAG_W);
-    found = 1'b0;
-    for (int i = MAG_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = LZC_W'(MAG_W - 1 - i);
-        found = 1'b1;
+    logic [LZC_W-2:0] count[MAG_W];
+    logic zero[MAG_W];
+    for (int i = 0; i < MAG_W; i++) begin
+      zero[i]  = !value[MAG_W-1-i];
+      count[i] = '0;
+    end
+    for (int level = 0; level < LZC_W - 1; level++) begin
+      for (int i = 0; i < (MAG_W >> (level + 1)); i++) begin
+        count[i] = zero[2*i] ? count[2*i+1] | (LZC_W - 1)'(1 << level) : count[2*i];
+        zero[i]  = zero[2*i] && zero[2*i+1];
       end
     end
-    return count;
+    return zero[0] ? LZC_W'(MAG_W) : {1'b0, count[0]};
   endfunction
 
   // STAGE 0: OPERAND REGISTER
