@@ -489,23 +489,34 @@ module sct_sfu_approx
   end
 
   // STAGE 9: LOG2 PARTIAL PRODUCTS
-  // The polynomial is taken in three pieces, so that no stage holds a whole 25 x 34 multiply.
-  // The pieces are summed over two stages, two terms at a time.
+  // The polynomial is taken in three pieces and the argument in two halves, so that no product
+  // holds a carry chain much longer than 24 bits. A whole 25-bit argument times a polynomial
+  // piece left too little of the cycle. The products are summed over the next two stages.
+  localparam int unsigned LOG_T_LO_W = 13;  // argument bits of the low log2 products
+  localparam int unsigned LOG_T_HI_W = LOG_T_W - LOG_T_LO_W;
+  localparam int unsigned POLY_HI_W = C0_W - 2 * POLY_PIECE_W;
   localparam int unsigned LOG_PART_W = LOG_T_W + POLY_PIECE_W + 1;
   localparam int unsigned LOG_LOW_SUM_W = LOG_PART_W + POLY_PIECE_W;
 
-  logic signed [LOG_PART_W-1:0] log_high;
-  logic signed [LOG_PART_W-1:0] log_middle;
-  logic signed [LOG_PART_W-1:0] log_low;
+  logic signed [LOG_T_HI_W-1:0] log_t_high;
+  logic [LOG_T_LO_W-1:0] log_t_low;
+  logic signed [POLY_HI_W-1:0] poly_high;
+  logic [POLY_PIECE_W-1:0] poly_middle;
+  logic [POLY_PIECE_W-1:0] poly_low;
 
-  assign log_high = s8_log_t_q * $signed(s8_poly_q[C0_W-1:2*POLY_PIECE_W]);
-  assign log_middle = s8_log_t_q * $signed({1'b0, s8_poly_q[2*POLY_PIECE_W-1:POLY_PIECE_W]});
-  assign log_low = s8_log_t_q * $signed({1'b0, s8_poly_q[POLY_PIECE_W-1:0]});
+  assign log_t_high = s8_log_t_q[LOG_T_W-1:LOG_T_LO_W];
+  assign log_t_low = s8_log_t_q[LOG_T_LO_W-1:0];
+  assign poly_high = s8_poly_q[C0_W-1:2*POLY_PIECE_W];
+  assign poly_middle = s8_poly_q[2*POLY_PIECE_W-1:POLY_PIECE_W];
+  assign poly_low = s8_poly_q[POLY_PIECE_W-1:0];
 
   side_t side9_q;
-  logic signed [LOG_PART_W-1:0] s9_high_q;
-  logic signed [LOG_PART_W-1:0] s9_middle_q;
-  logic signed [LOG_PART_W-1:0] s9_low_q;
+  logic signed [LOG_T_HI_W+POLY_HI_W-1:0] s9_high_high_q;  // argument half, polynomial piece
+  logic signed [LOG_T_LO_W+POLY_HI_W:0] s9_low_high_q;
+  logic signed [LOG_T_HI_W+POLY_PIECE_W:0] s9_high_middle_q;
+  logic [LOG_T_LO_W+POLY_PIECE_W-1:0] s9_low_middle_q;
+  logic signed [LOG_T_HI_W+POLY_PIECE_W:0] s9_high_low_q;
+  logic [LOG_T_LO_W+POLY_PIECE_W-1:0] s9_low_low_q;
   sexp_t s9_log_exp_q;
   sexp_t s9_result_exp_q;
   logic s9_result_sign_q;
@@ -513,16 +524,19 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side9_q <= side8_q;
-      s9_high_q <= log_high;
-      s9_middle_q <= log_middle;
-      s9_low_q <= log_low;
+      s9_high_high_q <= log_t_high * poly_high;
+      s9_low_high_q <= $signed({1'b0, log_t_low}) * poly_high;
+      s9_high_middle_q <= log_t_high * $signed({1'b0, poly_middle});
+      s9_low_middle_q <= log_t_low * poly_middle;
+      s9_high_low_q <= log_t_high * $signed({1'b0, poly_low});
+      s9_low_low_q <= log_t_low * poly_low;
       s9_log_exp_q <= s8_log_exp_q;
       s9_result_exp_q <= s8_result_exp_q;
       s9_result_sign_q <= s8_result_sign_q;
     end
   end
 
-  // STAGE 10: LOG2 LOW PRODUCTS SUMMED
+  // STAGE 10: LOG2 PRODUCTS BY POLYNOMIAL PIECE
   side_t side10_q;
   logic signed [LOG_PART_W-1:0] s10_high_q;
   logic signed [LOG_LOW_SUM_W-1:0] s10_low_sum_q;
@@ -533,8 +547,10 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side10_q <= side9_q;
-      s10_high_q <= s9_high_q;
-      s10_low_sum_q <= (LOG_LOW_SUM_W'(s9_middle_q) <<< POLY_PIECE_W) + LOG_LOW_SUM_W'(s9_low_q);
+      s10_high_q <= (LOG_PART_W'(s9_high_high_q) <<< LOG_T_LO_W) + LOG_PART_W'(s9_low_high_q);
+      s10_low_sum_q <= (LOG_LOW_SUM_W'(s9_high_middle_q) <<< (LOG_T_LO_W + POLY_PIECE_W)) +
+          (LOG_LOW_SUM_W'(s9_low_middle_q) << POLY_PIECE_W) +
+          (LOG_LOW_SUM_W'(s9_high_low_q) <<< LOG_T_LO_W) + LOG_LOW_SUM_W'(s9_low_low_q);
       s10_log_exp_q <= s9_log_exp_q;
       s10_result_exp_q <= s9_result_exp_q;
       s10_result_sign_q <= s9_result_sign_q;
