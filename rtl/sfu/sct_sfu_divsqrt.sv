@@ -47,7 +47,7 @@ module sct_sfu_divsqrt
   logic [MANT_W-1:0] mant_b_q;
   sexp_t exp_a_q;
   sexp_t exp_b_q;
-  sexp_t exp_q;
+  sexp_t biased_q;  // result exponent with the bias added
   logic [REM_W-1:0] rem_q;
   logic [ROOT_W-1:0] root_q;
   logic [RADICAND_W-1:0] radicand_q;
@@ -210,11 +210,11 @@ module sct_sfu_divsqrt
       if (sqrt_q) begin
         rem_q <= '0;
         radicand_q <= RADICAND_W'(mant_a_q) << (ROOT_W + 1 + 32'(exp_odd));
-        exp_q <= (exp_a_q - sexp_t'(exp_odd)) >>> 1;
+        biased_q <= ((exp_a_q - sexp_t'(exp_odd)) >>> 1) + sexp_t'(BIAS);
       end else begin
         rem_q <= divisor_larger ? REM_W'({mant_a_q, 1'b0}) : REM_W'(mant_a_q);
         radicand_q <= '0;
-        exp_q <= exp_a_q - exp_b_q - sexp_t'(divisor_larger);
+        biased_q <= exp_a_q - exp_b_q - sexp_t'(divisor_larger) + sexp_t'(BIAS);
       end
     end
     if (state_q == STATE_ITER) begin
@@ -226,19 +226,18 @@ module sct_sfu_divsqrt
 
   // ROUNDING
   // The shift and the rounding decision are registered in the round state, and the increment
-  // and the overflow check follow in the done state.
+  // and the overflow check follow in the done state. The bias is added at setup, to keep the
+  // add off the denormalizing shift.
   logic [SIG_W-1:0] sig;
   logic sig_sticky;
-  sexp_t biased;
   denorm_t denormal;
   logic carry_to_normal;
 
   always_comb begin
     sig = {root_q, (SIG_W - ROOT_W)'(0)};
     sig_sticky = rem_q != '0;
-    biased = exp_q + sexp_t'(BIAS);
-    denormal = denormalize(biased, sig, sig_sticky);
-    carry_to_normal = (biased == '0) && (&sig[SIG_W-1:SIG_LSB]) && round_up(
+    denormal = denormalize(biased_q, sig, sig_sticky);
+    carry_to_normal = (biased_q == '0) && (&sig[SIG_W-1:SIG_LSB]) && round_up(
         rm_q, sign_q, sig[SIG_LSB], sig[SIG_LSB-1], sig_sticky || (sig[SIG_LSB-2:0] != '0));
   end
 
@@ -254,7 +253,7 @@ module sct_sfu_divsqrt
           rm_q, sign_q, denormal.sig[SIG_LSB], denormal.sig[SIG_LSB-1], denormal.sticky
       );
       inexact_q <= denormal.sig[SIG_LSB-1] || denormal.sticky;
-      tiny_q <= (biased < sexp_t'(1)) && !carry_to_normal;
+      tiny_q <= (biased_q < sexp_t'(1)) && !carry_to_normal;
     end
   end
 
