@@ -345,10 +345,12 @@ run, and the reference model follows them exactly.
   first. If no thread is ready or yielded, the warp waits (its threads are blocked or exited).
 - Each warp counts taken backward transfers: every branch, JAL or JALR of the running group
   where at least one thread's next PC is lower than or equal to the instruction's PC. The count
-  is kept across divergence and reconvergence and restarts only when the warp yields. When the
-  count reaches the yield limit (APB, default 64) and some thread outside the group is ready or
-  yielded, the group's threads become yielded (at their next PCs), the count restarts, and a
-  selection is made. ``yield`` does the same at once, whatever the count.
+  is kept across divergence and reconvergence and restarts only when the warp yields. The
+  limit is checked at each counted backward transfer, after the count is raised. When the count
+  is then at or above the yield limit (APB, default 64) and some thread outside the group is
+  ready or yielded, the group's threads become yielded (at their next PCs), the count restarts,
+  and a selection is made. Other transfers never yield, whatever the count. ``yield`` does the
+  same at once, whatever the count.
 - ``exit`` marks the group's threads exited. A warp is finished when every thread of its launch
   mask has exited.
 
@@ -530,7 +532,8 @@ read the same word are served together. Lanes that access different words of one
 served one word per cycle. Several lanes that store to one word in one instruction leave the
 value of the highest such lane. Several lanes of one shared atomic on one word are performed
 one at a time in increasing lane order, and each lane receives the value before its own
-operation.
+operation. Shared stores and atomics of different warps to one word are performed one
+instruction at a time, each exactly once, in an order that is free.
 
 Memory ordering
 ---------------

@@ -341,7 +341,7 @@ void Model::resolve_control(Warp& w, const Insn& insn, uint32_t pc, uint32_t gro
         bool uniform = true;
         for (int lane = 0; lane < kWarpSize; lane++)
           if (((group >> lane) & 1) && next[lane] != next[__builtin_ctz(group)]) uniform = false;
-        if (state.yield_count >= limit && others != 0) {
+        if (backward && state.yield_count >= limit && others != 0) {
           for (int lane = 0; lane < kWarpSize; lane++) {
             if ((group >> lane) & 1) {
               state.state[lane] = ThreadState::YIELDED;
