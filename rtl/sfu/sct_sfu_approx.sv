@@ -24,8 +24,10 @@ module sct_sfu_approx
   localparam int unsigned COEF_FRAC = 31;
   localparam int unsigned LIN_W = C1_W + DX_W + 1;
   localparam int unsigned QUAD_W = C2_W + 2 * DQ_W + 1;
-  localparam int unsigned DX_PIECE_W = 7;  // offset bits of the low and middle linear products
-  localparam int unsigned DX_HI_W = DX_W - 2 * DX_PIECE_W;
+  localparam int unsigned C1_LO_W = 14;  // coefficient bits of the low linear products
+  localparam int unsigned C1_HI_W = C1_W - C1_LO_W;
+  localparam int unsigned DX_LO_W = 11;  // offset bits of the low linear products
+  localparam int unsigned DX_HI_W = DX_W - DX_LO_W;
   localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
   localparam int unsigned TURN_K_W = PROD_W - MANT_W;
   localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the low turns product
@@ -53,32 +55,22 @@ module sct_sfu_approx
     logic      special_valid;
   } side_t;
 
-  function automatic logic [4:0] lead_zeros24(input logic [MANT_W-1:0] value);
-    logic [4:0] count;
-    logic found;
-    count = 5'(MANT_W);
-    found = 1'b0;
-    for (int i = MANT_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = 5'(MANT_W - 1 - i);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
+  // Counted as a tree of halves, with the upper half's count taken unless it is all zero, so
+  // that the normalizing shift does not wait on a chain of 64 priority steps.
   function automatic logic [LZC_W-1:0] lead_zeros64(input logic [MAG_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    logic found;
-    count = LZC_W'(MAG_W);
-    found = 1'b0;
-    for (int i = MAG_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = LZC_W'(MAG_W - 1 - i);
-        found = 1'b1;
+    logic [LZC_W-2:0] count[MAG_W];
+    logic zero[MAG_W];
+    for (int i = 0; i < MAG_W; i++) begin
+      zero[i]  = !value[MAG_W-1-i];
+      count[i] = '0;
+    end
+    for (int level = 0; level < LZC_W - 1; level++) begin
+      for (int i = 0; i < (MAG_W >> (level + 1)); i++) begin
+        count[i] = zero[2*i] ? count[2*i+1] | (LZC_W - 1)'(1 << level) : count[2*i];
+        zero[i]  = zero[2*i] && zero[2*i+1];
       end
     end
-    return count;
+    return zero[0] ? LZC_W'(MAG_W) : {1'b0, count[0]};
   endfunction
 
   // STAGE 0: OPERAND REGISTER
@@ -390,14 +382,25 @@ module sct_sfu_approx
   end
 
   // STAGE 6: PARTIAL PRODUCTS
-  // The linear product is taken in three pieces of the offset and the quadratic one in two
-  // halves of the square, all summed in the next stage, so that no stage holds a whole 28 x 23
-  // or 20 x 33 multiply. Two offset halves left the final carry chain too long for the cycle.
+  // The linear product is taken as four products of coefficient and offset halves and the
+  // quadratic one in two halves of the square, all summed in the next stage. Any piece of the
+  // offset times the whole 28-bit coefficient left a carry chain too long for the cycle.
+  logic signed [C1_HI_W-1:0] c1_high;
+  logic [C1_LO_W-1:0] c1_low;
+  logic [DX_HI_W-1:0] offset_high;
+  logic [DX_LO_W-1:0] offset_low;
+
+  assign c1_high = s5_c1_q[C1_W-1:C1_LO_W];
+  assign c1_low = s5_c1_q[C1_LO_W-1:0];
+  assign offset_high = s5_offset_q[DX_W-1:DX_LO_W];
+  assign offset_low = s5_offset_q[DX_LO_W-1:0];
+
   side_t side6_q;
   logic signed [C0_W-1:0] s6_c0_q;
-  logic signed [C1_W+DX_HI_W:0] s6_linear_high_q;
-  logic signed [C1_W+DX_PIECE_W:0] s6_linear_middle_q;
-  logic signed [C1_W+DX_PIECE_W:0] s6_linear_low_q;
+  logic signed [C1_HI_W+DX_HI_W:0] s6_linear_high_high_q;  // coefficient half, offset half
+  logic signed [C1_HI_W+DX_LO_W:0] s6_linear_high_low_q;
+  logic [C1_LO_W+DX_HI_W-1:0] s6_linear_low_high_q;
+  logic [C1_LO_W+DX_LO_W-1:0] s6_linear_low_low_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_high_q;
   logic signed [C2_W+DQ_LO_W:0] s6_quadratic_low_q;
   logic s6_peak_q;
@@ -410,9 +413,10 @@ module sct_sfu_approx
     if (advance_i) begin
       side6_q <= side5_q;
       s6_c0_q <= s5_c0_q;
-      s6_linear_high_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_W-1:2*DX_PIECE_W]});
-      s6_linear_middle_q <= s5_c1_q * $signed({1'b0, s5_offset_q[2*DX_PIECE_W-1:DX_PIECE_W]});
-      s6_linear_low_q <= s5_c1_q * $signed({1'b0, s5_offset_q[DX_PIECE_W-1:0]});
+      s6_linear_high_high_q <= c1_high * $signed({1'b0, offset_high});
+      s6_linear_high_low_q <= c1_high * $signed({1'b0, offset_low});
+      s6_linear_low_high_q <= c1_low * offset_high;
+      s6_linear_low_low_q <= c1_low * offset_low;
       s6_quadratic_high_q <= s5_c2_q * $signed({1'b0, s5_square_q[2*DQ_W-1:DQ_LO_W]});
       s6_quadratic_low_q <= s5_c2_q * $signed({1'b0, s5_square_q[DQ_LO_W-1:0]});
       s6_peak_q <= s5_peak_q;
@@ -428,8 +432,9 @@ module sct_sfu_approx
   logic signed [QUAD_W-1:0] quadratic;
 
   always_comb begin
-    linear = (LIN_W'(s6_linear_high_q) <<< (2 * DX_PIECE_W)) +
-        (LIN_W'(s6_linear_middle_q) <<< DX_PIECE_W) + LIN_W'(s6_linear_low_q);
+    linear = (LIN_W'(s6_linear_high_high_q) <<< (C1_LO_W + DX_LO_W)) +
+        (LIN_W'(s6_linear_high_low_q) <<< C1_LO_W) + (LIN_W'(s6_linear_low_high_q) << DX_LO_W) +
+        LIN_W'(s6_linear_low_low_q);
     quadratic = (QUAD_W'(s6_quadratic_high_q) <<< DQ_LO_W) + QUAD_W'(s6_quadratic_low_q);
   end
 
@@ -484,23 +489,34 @@ module sct_sfu_approx
   end
 
   // STAGE 9: LOG2 PARTIAL PRODUCTS
-  // The polynomial is taken in three pieces, so that no stage holds a whole 25 x 34 multiply.
-  // The pieces are summed over two stages, two terms at a time.
+  // The polynomial is taken in three pieces and the argument in two halves, so that no product
+  // holds a carry chain much longer than 24 bits. A whole 25-bit argument times a polynomial
+  // piece left too little of the cycle. The products are summed over the next two stages.
+  localparam int unsigned LOG_T_LO_W = 13;  // argument bits of the low log2 products
+  localparam int unsigned LOG_T_HI_W = LOG_T_W - LOG_T_LO_W;
+  localparam int unsigned POLY_HI_W = C0_W - 2 * POLY_PIECE_W;
   localparam int unsigned LOG_PART_W = LOG_T_W + POLY_PIECE_W + 1;
   localparam int unsigned LOG_LOW_SUM_W = LOG_PART_W + POLY_PIECE_W;
 
-  logic signed [LOG_PART_W-1:0] log_high;
-  logic signed [LOG_PART_W-1:0] log_middle;
-  logic signed [LOG_PART_W-1:0] log_low;
+  logic signed [LOG_T_HI_W-1:0] log_t_high;
+  logic [LOG_T_LO_W-1:0] log_t_low;
+  logic signed [POLY_HI_W-1:0] poly_high;
+  logic [POLY_PIECE_W-1:0] poly_middle;
+  logic [POLY_PIECE_W-1:0] poly_low;
 
-  assign log_high = s8_log_t_q * $signed(s8_poly_q[C0_W-1:2*POLY_PIECE_W]);
-  assign log_middle = s8_log_t_q * $signed({1'b0, s8_poly_q[2*POLY_PIECE_W-1:POLY_PIECE_W]});
-  assign log_low = s8_log_t_q * $signed({1'b0, s8_poly_q[POLY_PIECE_W-1:0]});
+  assign log_t_high = s8_log_t_q[LOG_T_W-1:LOG_T_LO_W];
+  assign log_t_low = s8_log_t_q[LOG_T_LO_W-1:0];
+  assign poly_high = s8_poly_q[C0_W-1:2*POLY_PIECE_W];
+  assign poly_middle = s8_poly_q[2*POLY_PIECE_W-1:POLY_PIECE_W];
+  assign poly_low = s8_poly_q[POLY_PIECE_W-1:0];
 
   side_t side9_q;
-  logic signed [LOG_PART_W-1:0] s9_high_q;
-  logic signed [LOG_PART_W-1:0] s9_middle_q;
-  logic signed [LOG_PART_W-1:0] s9_low_q;
+  logic signed [LOG_T_HI_W+POLY_HI_W-1:0] s9_high_high_q;  // argument half, polynomial piece
+  logic signed [LOG_T_LO_W+POLY_HI_W:0] s9_low_high_q;
+  logic signed [LOG_T_HI_W+POLY_PIECE_W:0] s9_high_middle_q;
+  logic [LOG_T_LO_W+POLY_PIECE_W-1:0] s9_low_middle_q;
+  logic signed [LOG_T_HI_W+POLY_PIECE_W:0] s9_high_low_q;
+  logic [LOG_T_LO_W+POLY_PIECE_W-1:0] s9_low_low_q;
   sexp_t s9_log_exp_q;
   sexp_t s9_result_exp_q;
   logic s9_result_sign_q;
@@ -508,16 +524,19 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side9_q <= side8_q;
-      s9_high_q <= log_high;
-      s9_middle_q <= log_middle;
-      s9_low_q <= log_low;
+      s9_high_high_q <= log_t_high * poly_high;
+      s9_low_high_q <= $signed({1'b0, log_t_low}) * poly_high;
+      s9_high_middle_q <= log_t_high * $signed({1'b0, poly_middle});
+      s9_low_middle_q <= log_t_low * poly_middle;
+      s9_high_low_q <= log_t_high * $signed({1'b0, poly_low});
+      s9_low_low_q <= log_t_low * poly_low;
       s9_log_exp_q <= s8_log_exp_q;
       s9_result_exp_q <= s8_result_exp_q;
       s9_result_sign_q <= s8_result_sign_q;
     end
   end
 
-  // STAGE 10: LOG2 LOW PRODUCTS SUMMED
+  // STAGE 10: LOG2 PRODUCTS BY POLYNOMIAL PIECE
   side_t side10_q;
   logic signed [LOG_PART_W-1:0] s10_high_q;
   logic signed [LOG_LOW_SUM_W-1:0] s10_low_sum_q;
@@ -528,8 +547,10 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side10_q <= side9_q;
-      s10_high_q <= s9_high_q;
-      s10_low_sum_q <= (LOG_LOW_SUM_W'(s9_middle_q) <<< POLY_PIECE_W) + LOG_LOW_SUM_W'(s9_low_q);
+      s10_high_q <= (LOG_PART_W'(s9_high_high_q) <<< LOG_T_LO_W) + LOG_PART_W'(s9_low_high_q);
+      s10_low_sum_q <= (LOG_LOW_SUM_W'(s9_high_middle_q) <<< (LOG_T_LO_W + POLY_PIECE_W)) +
+          (LOG_LOW_SUM_W'(s9_low_middle_q) << POLY_PIECE_W) +
+          (LOG_LOW_SUM_W'(s9_high_low_q) <<< LOG_T_LO_W) + LOG_LOW_SUM_W'(s9_low_low_q);
       s10_log_exp_q <= s9_log_exp_q;
       s10_result_exp_q <= s9_result_exp_q;
       s10_result_sign_q <= s9_result_sign_q;
@@ -569,13 +590,21 @@ module sct_sfu_approx
 
   // STAGE 13: NORMALIZE
   // The exponent is finished in the next stage, so the shift count is not also subtracted here.
+  // The sticky bit does not wait for the shift. A bit falls below the kept significand when a
+  // set bit stands at least SIG_W places above it.
   localparam int signed PACK_BIAS = MAG_W - 1 + BIAS;
+  localparam int unsigned LOST_W = MAG_W - SIG_W;
 
-  logic [LZC_W-1:0] mag_zeros;
-  logic [MAG_W-1:0] mag_shifted;
+  logic [ LZC_W-1:0] mag_zeros;
+  logic [ SIG_W-1:0] mag_top;
+  logic [LOST_W-1:0] covered;  // bit i: a bit at or above i + SIG_W is set
 
-  assign mag_zeros   = lead_zeros64(s12_magnitude_q);
-  assign mag_shifted = s12_magnitude_q << mag_zeros;
+  assign mag_zeros = lead_zeros64(s12_magnitude_q);
+  assign mag_top   = SIG_W'((s12_magnitude_q << mag_zeros) >> LOST_W);
+
+  always_comb begin
+    for (int i = 0; i < LOST_W; i++) covered[i] = |(s12_magnitude_q >> (i + SIG_W));
+  end
 
   side_t side13_q;
   logic [SIG_W-1:0] s13_sig_q;
@@ -588,8 +617,8 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side13_q <= side12_q;
-      s13_sig_q <= mag_shifted[MAG_W-1-:SIG_W];
-      s13_sticky_q <= mag_shifted[MAG_W-SIG_W-1:0] != '0;
+      s13_sig_q <= mag_top;
+      s13_sticky_q <= (s12_magnitude_q[LOST_W-1:0] & covered) != '0;
       s13_zero_q <= s12_magnitude_q == '0;
       s13_exp_base_q <= s12_result_exp_q + sexp_t'(PACK_BIAS);
       s13_zeros_q <= mag_zeros;
@@ -598,43 +627,23 @@ module sct_sfu_approx
   end
 
   // STAGE 14: DENORMALIZE, ROUNDING DECISION
-  // The same steps as the package's round_pack for round to nearest even, split over two
-  // stages. The approximate functions raise no flags, so none are formed.
-  localparam int unsigned FIELD_W = EXP_W + 2;
-
+  // The approximate functions round to nearest even and raise no flags.
   sexp_t biased;
-  logic [SEXP_W-1:0] denorm;
-  logic [SIG_W-1:0] shifted;
-  logic [SIG_W-1:0] lost;
-  logic [FIELD_W-1:0] exp_field;
-  logic sticky;
+  denorm_t denormal;
   logic up;
 
   always_comb begin
     biased = s13_exp_base_q - sexp_t'({1'b0, s13_zeros_q});
-    denorm = SEXP_W'(sexp_t'(1) - biased);
-    shifted = s13_sig_q;
-    lost = '0;
-    exp_field = biased[FIELD_W-1:0];
-    if (biased < sexp_t'(1)) begin
-      exp_field = '0;
-      if (denorm >= SEXP_W'(SIG_W)) begin
-        shifted = '0;
-        lost = s13_sig_q;
-      end else begin
-        shifted = s13_sig_q >> denorm;
-        lost = s13_sig_q << (SEXP_W'(SIG_W) - denorm);
-      end
-    end
-    sticky = s13_sticky_q || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
-    up = round_up(RM_RNE, s13_sign_q, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
+    denormal = denormalize(biased, s13_sig_q, s13_sticky_q);
+    up = round_up(RM_RNE, s13_sign_q, denormal.sig[SIG_LSB], denormal.sig[SIG_LSB-1],
+                  denormal.sticky);
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the special result is still needed here.
   side_t side14_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FIELD_W+FRAC_W-1:0] s14_unrounded_q;
+  logic [EXP_FIELD_W+FRAC_W-1:0] s14_unrounded_q;
   logic s14_up_q;
   logic s14_zero_q;
   logic s14_sign_q;
@@ -642,7 +651,7 @@ module sct_sfu_approx
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       side14_q <= side13_q;
-      s14_unrounded_q <= {exp_field, shifted[SIG_W-2:SIG_LSB]};
+      s14_unrounded_q <= {denormal.exp_field, denormal.sig[SIG_W-2:SIG_LSB]};
       s14_up_q <= up;
       s14_zero_q <= s13_zero_q;
       s14_sign_q <= s13_sign_q;
@@ -650,14 +659,14 @@ module sct_sfu_approx
   end
 
   // STAGE 15: ROUND AND PACK
-  logic [FIELD_W+FRAC_W-1:0] rounded;
+  logic [EXP_FIELD_W+FRAC_W-1:0] rounded;
   word_t final_result;
 
   always_comb begin
-    rounded = s14_unrounded_q + (FIELD_W + FRAC_W)'(s14_up_q);
+    rounded = s14_unrounded_q + (EXP_FIELD_W + FRAC_W)'(s14_up_q);
     if (side14_q.special_valid) final_result = side14_q.special;
     else if (s14_zero_q) final_result = {s14_sign_q, 31'd0};
-    else if (rounded[FIELD_W+FRAC_W-1:FRAC_W] >= FIELD_W'(EXP_MAX))
+    else if (rounded[EXP_FIELD_W+FRAC_W-1:FRAC_W] >= EXP_FIELD_W'(EXP_MAX))
       final_result = overflow_value(RM_RNE, s14_sign_q);
     else final_result = {s14_sign_q, rounded[EXP_W+FRAC_W-1:0]};
   end
