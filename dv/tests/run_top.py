@@ -114,11 +114,16 @@ def build_harness(out, build, jobs, support, filelist=None, coverage=False, veri
            os.path.join(support, "libsct_tb.a"), "-CFLAGS", cflags, "--output-groups", "0",
            *[f for flag in MODEL_OPT for f in ("-MAKEFLAGS", flag)], "-Mdir", obj, "-o", "Vsct_tb"]
     log = os.path.join(out, f"verilate_{build}.log")
+    # The generated makefile does not list the support library as a prerequisite of the link,
+    # so the old binary is removed to relink it after a change of the checker or the model.
+    binary = os.path.join(obj, "Vsct_tb")
+    if os.path.exists(binary):
+        os.remove(binary)
     print(f"building the {build} harness", flush=True)
     if run(cmd, log, cwd=ROOT) != 0:
         print(f"build of the {build} harness failed, see {log}")
         return None
-    return os.path.join(obj, "Vsct_tb")
+    return binary
 
 
 def read_list(path):
