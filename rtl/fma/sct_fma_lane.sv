@@ -262,7 +262,9 @@ module sct_fma_lane
       align_lost  = cvt_shift >= sexp_t'(SHIFT_LOST);
       align_shift = (cvt_shift > sexp_t'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : SHIFT_W'(cvt_shift);
     end else if (kind == KIND_ITOF) begin
-      field_exp = '0;
+      // The integer enters the adder as a product row, so the addend is shifted out.
+      field_exp   = '0;
+      align_shift = SHIFT_W'(SHIFT_MAX);
     end else if (prod_zero || (!add_zero && shift_raw < 0)) begin
       // The product is below the addend's last guard bit or absent.
       field_exp = add_exp - sexp_t'(ALIGN_OFFSET);
@@ -312,12 +314,28 @@ module sct_fma_lane
     end
   end
 
-  // STAGE 2: PRODUCT SUM AND ADDEND ALIGNMENT
-  logic [ PROD_W-1:0] product;
+  // STAGE 2: ALIGN THE ADDEND, CARRY-SAVE SUM, LOW PART OF THE ADD
+  // The add is split in three parts: the low part is added here, the middle part (the rest
+  // of the product's reach) is kept as sum and carry rows, and above it only the addend
+  // remains, which stage 3 increments.
+  localparam int unsigned LOW_W = 19;
+  localparam int unsigned SAVE_W = PROD_LSB + PROD_W + 1;  // the product and its carry out
+  localparam int unsigned MID_W = SAVE_W - LOW_W;
+  localparam int unsigned HIGH_W = FIELD_W - SAVE_W;
+
+  logic subtract;
   logic [ALIGN_W-1:0] aligned_wide;
   logic [FIELD_W-1:0] addend_field;
+  logic int_up;
+  logic [SAVE_W-1:0] row_low;
+  logic [SAVE_W-1:0] row_high;
+  logic [FIELD_W-1:0] row_addend;
+  logic [SAVE_W-1:0] save_sum;
+  logic [SAVE_W-1:0] save_carry;
+  logic [LOW_W:0] low_sum;
 
-  assign product = PROD_W'(s1_part_low_q) + (PROD_W'(s1_part_high_q) << HALF_MANT_W);
+  // A conversion to integer always adds, whatever the sign of its operand.
+  assign subtract = (s1_sign_prod_q != s1_sign_add_q) && (s1_kind_q != KIND_FTOI);
   assign aligned_wide = {s1_mant_c_q, (ALIGN_W - MANT_W)'(0)} >> s1_shift_q;
 
   always_comb begin
@@ -325,10 +343,35 @@ module sct_fma_lane
     addend_field[ADD_LSB+MANT_W-1:1] = aligned_wide[ALIGN_W-1-:(ADD_LSB+MANT_W-1)];
     addend_field[0] = (|aligned_wide[ALIGN_W-ADD_LSB-MANT_W:0]) ||
         (s1_lost_q && (s1_mant_c_q != '0));
+
+    int_up = round_up(
+      s1_rm_q,
+      s1_int_negative_q,
+      addend_field[PROD_LSB],
+      addend_field[PROD_LSB-1],
+      |addend_field[PROD_LSB-2:0]
+    );
+
+    // Partial product rows, with the integer conversions' operands in the empty high row
+    row_low = SAVE_W'(s1_part_low_q) << PROD_LSB;
+    row_high = SAVE_W'(s1_part_high_q) << (PROD_LSB + HALF_MANT_W);
+    if (s1_kind_q == KIND_ITOF) row_high = SAVE_W'(s1_int_q) << PROD_LSB;
+    if (s1_kind_q == KIND_FTOI) row_high[PROD_LSB] = int_up;
+    row_addend = subtract ? ~addend_field : addend_field;
+
+    save_sum = row_low ^ row_high ^ row_addend[SAVE_W-1:0];
+    save_carry = ((row_low & row_high) | (row_low & row_addend[SAVE_W-1:0]) |
+        (row_high & row_addend[SAVE_W-1:0])) << 1;
+    low_sum = (LOW_W + 1)'(save_sum[LOW_W-1:0]) + (LOW_W + 1)'(save_carry[LOW_W-1:0]);
   end
 
-  logic [FIELD_W-1:0] s2_prod_field_q;
-  logic [FIELD_W-1:0] s2_add_field_q;
+  logic [LOW_W-1:0] s2_low_q;
+  logic s2_low_carry_q;
+  logic [MID_W-1:0] s2_mid_sum_q;
+  logic [MID_W-1:0] s2_mid_carry_q;
+  logic [HIGH_W-1:0] s2_high_q;
+  logic s2_subtract_q;
+  logic s2_int_inexact_q;
   sexp_t s2_field_exp_q;
   logic s2_sign_prod_q;
   logic s2_sign_add_q;
@@ -337,15 +380,19 @@ module sct_fma_lane
   word_t s2_fixed_q;
   logic [4:0] s2_fixed_flags_q;
   logic s2_int_negative_q;
-  word_t s2_int_q;
   logic s2_unsigned_q;
   logic s2_nan_q;
   logic s2_int_overflow_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      s2_prod_field_q <= FIELD_W'(product) << PROD_LSB;
-      s2_add_field_q <= addend_field;
+      s2_low_q <= low_sum[LOW_W-1:0];
+      s2_low_carry_q <= low_sum[LOW_W];
+      s2_mid_sum_q <= save_sum[SAVE_W-1:LOW_W];
+      s2_mid_carry_q <= save_carry[SAVE_W-1:LOW_W];
+      s2_high_q <= row_addend[FIELD_W-1:SAVE_W];
+      s2_subtract_q <= subtract;
+      s2_int_inexact_q <= |addend_field[PROD_LSB-1:0];
       s2_field_exp_q <= s1_field_exp_q;
       s2_sign_prod_q <= s1_sign_prod_q;
       s2_sign_add_q <= s1_sign_add_q;
@@ -354,48 +401,68 @@ module sct_fma_lane
       s2_fixed_q <= s1_fixed_q;
       s2_fixed_flags_q <= s1_fixed_flags_q;
       s2_int_negative_q <= s1_int_negative_q;
-      s2_int_q <= s1_int_q;
       s2_unsigned_q <= s1_unsigned_q;
       s2_nan_q <= s1_nan_q;
       s2_int_overflow_q <= s1_int_overflow_q;
     end
   end
 
-  // STAGE 3: ADD OR SUBTRACT, ROUND THE INTEGER CONVERSION
-  logic [FIELD_W-1:0] field_sum;
-  logic [FIELD_W:0] diff_prod;
-  logic [FIELD_W-1:0] diff_add;
+  // STAGE 3: CARRY-SELECT ADD OF THE MIDDLE AND HIGH PARTS
+  // A subtraction adds the inverted addend, so sum is P - A - 1 and its carry out shows P > A.
+  // The result is then sum + 1, and otherwise ~sum, which is A - P, so no second subtractor is
+  // needed. P = A gives ~sum = 0, and the zero takes its sign from the rounding mode later.
+  localparam int unsigned TREE_LEVELS = $clog2(MID_W);
+
+  logic [LOW_W:0] low_next;
+  logic [MID_W-1:0] mid_plain;
+  logic [MID_W-1:0] mid_next;
+  logic [HIGH_W-1:0] high_next;
+  logic [MID_W-1:0] group_generate;
+  logic [MID_W-1:0] group_propagate;
+  logic carry_low_next;
+  logic carry_mid;
+  logic [FIELD_W-1:0] sum;
+  logic [SAVE_W-1:0] sum_next;  // low and middle parts of sum + 1
+  logic prod_larger;  // P > A when subtracting
   logic [FIELD_W-1:0] magnitude;
   logic sign_result;
-  logic int_up;
-  logic [INT_W:0] int_rounded;
 
   always_comb begin
-    field_sum = s2_prod_field_q + s2_add_field_q;
-    diff_prod = {1'b0, s2_prod_field_q} - {1'b0, s2_add_field_q};
-    diff_add  = s2_add_field_q - s2_prod_field_q;
-    if (s2_kind_q == KIND_ITOF) begin
-      magnitude   = FIELD_W'(s2_int_q) << PROD_LSB;
-      sign_result = s2_int_negative_q;
-    end else if (s2_sign_prod_q == s2_sign_add_q) begin
-      magnitude   = field_sum;
-      sign_result = s2_sign_prod_q;
-    end else if (!diff_prod[FIELD_W]) begin
-      magnitude   = diff_prod[FIELD_W-1:0];
-      sign_result = s2_sign_prod_q;
-    end else begin
-      magnitude   = diff_add;
-      sign_result = s2_sign_add_q;
+    low_next = (LOW_W + 1)'(s2_low_q) + (LOW_W + 1)'(1);
+    mid_plain = s2_mid_sum_q + s2_mid_carry_q;
+    mid_next = s2_mid_sum_q + s2_mid_carry_q + MID_W'(1);
+    high_next = s2_high_q + HIGH_W'(1);
+
+    // Middle carry out by a tree, so that the choice of result does not wait for the sums
+    group_generate = s2_mid_sum_q & s2_mid_carry_q;
+    group_propagate = s2_mid_sum_q | s2_mid_carry_q;
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int i = 0; i + (1 << level) < MID_W; i += 2 << level) begin
+        group_generate[i] = group_generate[i+(1<<level)] ||
+            (group_propagate[i+(1<<level)] && group_generate[i]);
+        group_propagate[i] = group_propagate[i+(1<<level)] && group_propagate[i];
+      end
     end
 
-    int_up = round_up(
-      s2_rm_q,
-      s2_int_negative_q,
-      s2_add_field_q[PROD_LSB],
-      s2_add_field_q[PROD_LSB-1],
-      |s2_add_field_q[PROD_LSB-2:0]
-    );
-    int_rounded = (INT_W + 1)'(s2_add_field_q[PROD_LSB+:INT_W]) + (INT_W + 1)'(int_up);
+    // The low part's own carry and its all-ones case never occur together.
+    carry_low_next = s2_low_carry_q || low_next[LOW_W];
+    carry_mid = group_generate[0] || (group_propagate[0] && s2_low_carry_q);
+
+    sum = {carry_mid ? high_next : s2_high_q, s2_low_carry_q ? mid_next : mid_plain, s2_low_q};
+    sum_next = {carry_low_next ? mid_next : mid_plain, low_next[LOW_W-1:0]};
+    prod_larger = carry_mid && (&s2_high_q);
+
+    if (!s2_subtract_q) begin
+      magnitude   = sum;
+      sign_result = (s2_kind_q == KIND_ITOF) ? s2_int_negative_q : s2_sign_prod_q;
+    end else if (prod_larger) begin
+      // P > A needs the middle part's carry out of sum, so sum + 1 keeps the high part of sum.
+      magnitude   = {sum[FIELD_W-1:SAVE_W], sum_next};
+      sign_result = s2_sign_prod_q;
+    end else begin
+      magnitude   = ~sum;
+      sign_result = s2_sign_add_q;
+    end
   end
 
   logic [FIELD_W-1:0] s3_magnitude_q;
@@ -413,6 +480,8 @@ module sct_fma_lane
   logic s3_nan_q;
   logic s3_int_overflow_q;
 
+  // A conversion to integer adds its rounding increment at the integer's unit, so its
+  // rounded value is the plain sum there.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       s3_magnitude_q <= magnitude;
@@ -424,8 +493,8 @@ module sct_fma_lane
       s3_fixed_q <= s2_fixed_q;
       s3_fixed_flags_q <= s2_fixed_flags_q;
       s3_int_negative_q <= s2_int_negative_q;
-      s3_int_rounded_q <= int_rounded;
-      s3_int_inexact_q <= |s2_add_field_q[PROD_LSB-1:0];
+      s3_int_rounded_q <= sum[PROD_LSB+:INT_W+1];
+      s3_int_inexact_q <= s2_int_inexact_q;
       s3_unsigned_q <= s2_unsigned_q;
       s3_nan_q <= s2_nan_q;
       s3_int_overflow_q <= s2_int_overflow_q;
