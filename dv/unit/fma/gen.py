@@ -309,6 +309,24 @@ def directed(func):
     return out
 
 
+def aligned_runs(rng):
+    """Fused operands with the addend at every alignment against the product, built from runs
+    of ones and zeros so that carries and borrows cross the whole sum."""
+    runs = [0x7FFFFF, 0x000000, 0x7FF800, 0x0007FF, 0x7C0FC0]
+    out = []
+    for shift in range(80):
+        for _ in range(4):
+            ea = rng.randint(100, 150)
+            eb = rng.randint(120, 134)
+            # The addend sits shift bits below the product's alignment origin.
+            ec = ea + eb - 100 - shift
+            a = (rng.getrandbits(1) << 31) | (ea << 23) | rng.choice(runs)
+            b = (rng.getrandbits(1) << 31) | (eb << 23) | rng.choice(runs)
+            c = (rng.getrandbits(1) << 31) | (ec << 23) | rng.choice(runs)
+            out.append((a, b, c))
+    return out
+
+
 def rm_settings():
     """(uop.rm, frm) pairs: each static mode and each mode through frm."""
     return [(rm, 0) for rm in range(5)] + [(7, frm) for frm in range(5)]
@@ -358,6 +376,13 @@ def main():
         for rm, frm in rm_settings():
             for _ in range(per_setting):
                 emit(func, rm, frm, [operands(rng, func) for _ in range(WARP)])
+
+    # Drawn after the rest, so the vectors above stay as they were
+    vectors = aligned_runs(rng)
+    for func in ("FMADD", "FNMSUB"):
+        for start in range(0, len(vectors), WARP):
+            for rm, frm in rm_settings():
+                emit(func, rm, frm, vectors[start:start + WARP])
 
     rng.shuffle(warps)
     with open(outdir / "fma_vectors.hex", "w") as out:
