@@ -48,17 +48,17 @@ module sct_fma_lane
   typedef logic signed [SEXP_W-1:0] sexp_t;
 
   function automatic logic [LZC_W-1:0] lead_zeros(input logic [FIELD_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    logic found;
-    count = LZC_W'(FIELD_W);
-    found = 1'b0;
-    for (int i = FIELD_W - 1; i >= 0; i--) begin
-      if (!found && value[i]) begin
-        count = LZC_W'(FIELD_W - 1 - i);
-        found = 1'b1;
+    logic [2**LZC_W-1:0] found;  // a one in the node's span, node j of a level in slot j
+    logic [LZC_W-1:0] count[2**LZC_W];  // zeros above that one
+    found = {value, (2 ** LZC_W - FIELD_W)'(0)};
+    for (int i = 0; i < 2 ** LZC_W; i++) count[i] = '0;
+    for (int level = 0; level < LZC_W; level++) begin
+      for (int j = 0; j < 2 ** (LZC_W - 1 - level); j++) begin
+        count[j] = found[2*j+1] ? count[2*j+1] : (count[2*j] | LZC_W'(1 << level));
+        found[j] = found[2*j+1] || found[2*j];
       end
     end
-    return count;
+    return found[0] ? count[0] : LZC_W'(FIELD_W);
   endfunction
 
   // STAGE 1: UNPACK, PARTIAL PRODUCTS, ALIGNMENT AMOUNT, SIMPLE OPERATIONS
