@@ -1,6 +1,7 @@
 alu/sct_alu_chk.sv
 common/sct_fp_result_chk.sv
 common/sct_pipe_chk.sv
+common/sct_turn_chk.sv
 converge/sct_converge_chk.sv
 dispatch/sct_dispatch_chk.sv
 fetch/sct_fetch_chk.sv

@@ -205,10 +205,6 @@ module sct_opc_chk
   // same read serves.
   for (genvar k = 0; k < NUM_BANKS; k++) begin : g_read_turn
     logic [NUM_SLOTS-1:0] want;
-    logic [NUM_SLOTS-1:0] above_q;  // slots after the last pick
-    logic [NUM_SLOTS-1:0] above_d;
-    logic [NUM_SLOTS-1:0] lowest;
-    logic [NUM_SLOTS-1:0] lowest_above;
     logic [NUM_SLOTS-1:0] next;
 
     always_comb begin
@@ -217,23 +213,17 @@ module sct_opc_chk
           want[c*NUM_OPS+o] = cu_need[c][o] && cu_bank[c][o] == bank_t'(k);
         end
       end
-
-      lowest = '0;
-      lowest_above = '0;
-      for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-        if (want[i]) lowest = NUM_SLOTS'(1) << i;
-        if (want[i] && above_q[i]) lowest_above = NUM_SLOTS'(1) << i;
-      end
-      next = (want & above_q) != '0 ? lowest_above : lowest;
-
-      above_d = '0;
-      for (int i = 1; i < NUM_SLOTS; i++) above_d[i] = above_d[i-1] | read_grant[k][i-1];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) above_q <= '0;
-      else if (read_grant[k] != '0) above_q <= above_d;
-    end
+    sct_turn_chk #(
+        .WIDTH(NUM_SLOTS)
+    ) u_turn (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .want_i (want),
+        .grant_i(read_grant[k]),
+        .next_o (next)
+    );
 
     a_read_picks_turn :
     assert property (read_grant[k] != '0 |-> read_grant[k] == next);
@@ -246,10 +236,6 @@ module sct_opc_chk
   for (genvar q = 0; q < NUM_PIPES; q++) begin : g_move_turn
     logic [NUM_CU-1:0] want;
     logic [NUM_CU-1:0] moved;
-    logic [NUM_CU-1:0] above_q;  // units after the last move
-    logic [NUM_CU-1:0] above_d;
-    logic [NUM_CU-1:0] lowest;
-    logic [NUM_CU-1:0] lowest_above;
     logic [NUM_CU-1:0] next;
 
     always_comb begin
@@ -257,23 +243,17 @@ module sct_opc_chk
         want[c]  = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q);
         moved[c] = cu_move[c] && cu_head[c].uop.pipe == pipe_e'(q);
       end
-
-      lowest = '0;
-      lowest_above = '0;
-      for (int c = NUM_CU - 1; c >= 0; c--) begin
-        if (want[c]) lowest = NUM_CU'(1) << c;
-        if (want[c] && above_q[c]) lowest_above = NUM_CU'(1) << c;
-      end
-      next = (want & above_q) != '0 ? lowest_above : lowest;
-
-      above_d = '0;
-      for (int c = 1; c < NUM_CU; c++) above_d[c] = above_d[c-1] | moved[c-1];
     end
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni) above_q <= '0;
-      else if (moved != '0) above_q <= above_d;
-    end
+    sct_turn_chk #(
+        .WIDTH(NUM_CU)
+    ) u_turn (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .want_i (want),
+        .grant_i(moved),
+        .next_o (next)
+    );
 
     a_move_picks_turn :
     assert property (moved != '0 |-> moved == next);

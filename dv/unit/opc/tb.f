@@ -16,5 +16,6 @@ rtl/opc/sct_opc_arb.sv
 rtl/opc/sct_opc_cu.sv
 rtl/opc/sct_opc_stage.sv
 rtl/opc/sct_opc.sv
+rtl/common/sct_turn_chk.sv
 rtl/opc/sct_opc_chk.sv
 dv/unit/opc/tb_opc.sv
