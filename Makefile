@@ -124,7 +124,7 @@ model:
 	    --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  $(CC) -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
 	  echo "model $$n"; \
-	  timeout 900 $(BUILD)/model/$$n || exit 1; \
+	  timeout 1800 $(BUILD)/model/$$n || exit 1; \
 	done
 
 clean:

@@ -216,8 +216,10 @@ Each run was made with these commands, from the repository root:
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
 The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs
-and the two-MSHR run of the message model.
-It took 3 min 6 s in all (69 s and 63 s of checking, the rest compiling). For the other
+and the two-MSHR runs of both models, with the constants changed by ``sed`` in a copy of each
+model in the build folder. It took about 30 minutes in all on a machine with a load average of
+15 to 27 (188, 149, 167 and 763 s of checking, the rest compiling), and each check is stopped
+after 30 minutes. For the other
 configurations the constants were changed with ``sed`` in a copy of the model in the build
 folder, which was then checked with the same commands. The verifier exits with 0 when it finds
 no error and every cover is hit.
