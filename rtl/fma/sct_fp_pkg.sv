@@ -106,65 +106,14 @@ package sct_fp_pkg;
     return {sign, to_inf ? INF_BITS[30:0] : MAX_FINITE_BITS[30:0]};
   endfunction
 
-  // Rounds a normalized significand (bit 31 is the integer bit) with its
-  // unbiased exponent, denormalizing below the normal range. Tininess is
-  // judged after rounding. Returns {fflags, result}.
+  // Normalized significand for rounding, with bit 31 the integer bit
   localparam int unsigned SIG_W = 32;
   localparam int unsigned SIG_LSB = SIG_W - MANT_W;  // 8
 
-  function automatic logic [36:0] round_pack(input logic sign, input logic signed [11:0] exp,
-                                             input logic [SIG_W-1:0] sig, input logic sticky_in,
-                                             input logic [2:0] rm);
-    logic signed [11:0] biased;
-    logic [11:0] denorm;
-    logic [SIG_W-1:0] shifted;
-    logic [SIG_W-1:0] lost;
-    logic [EXP_W+1:0] exp_field;
-    logic sticky;
-    logic up;
-    logic carry_to_normal;
-    logic [EXP_W+FRAC_W+1:0] rounded;
-    logic [31:0] result;
-    logic [4:0] flags;
-
-    biased = exp + 12'sd127;
-    shifted = sig;
-    lost = '0;
-    exp_field = biased[EXP_W+1:0];
-    if (biased < 12'sd1) begin
-      denorm = 12'(12'sd1 - biased);
-      exp_field = '0;
-      if (denorm >= 12'(SIG_W)) begin
-        shifted = '0;
-        lost = sig;
-      end else begin
-        shifted = sig >> denorm;
-        lost = sig << (12'(SIG_W) - denorm);
-      end
-    end
-    sticky = sticky_in || (lost != '0) || (shifted[SIG_LSB-2:0] != '0);
-    up = round_up(rm, sign, shifted[SIG_LSB], shifted[SIG_LSB-1], sticky);
-    rounded = {exp_field, shifted[SIG_W-2:SIG_LSB]} + (EXP_W + FRAC_W + 2)'(up);
-
-    carry_to_normal = (biased == 12'sd0) && (&sig[SIG_W-1:SIG_LSB]) &&
-        round_up(rm, sign, sig[SIG_LSB], sig[SIG_LSB-1], sticky_in || (sig[SIG_LSB-2:0] != '0));
-
-    flags = '0;
-    flags[FLAG_NX] = shifted[SIG_LSB-1] || sticky;
-    if (rounded[EXP_W+FRAC_W+1:FRAC_W] >= (EXP_W + 2)'(EXP_MAX)) begin
-      result = overflow_value(rm, sign);
-      flags[FLAG_OF] = 1'b1;
-      flags[FLAG_NX] = 1'b1;
-    end else begin
-      result = {sign, rounded[EXP_W+FRAC_W-1:0]};
-      flags[FLAG_UF] = flags[FLAG_NX] && (biased < 12'sd1) && !carry_to_normal;
-    end
-    return {flags, result};
-  endfunction
-
   // DENORMALIZE
-  // The first steps of round_pack, for pipes that register the rounding decision before the
-  // increment. The biased exponent is the one a normalized significand would take.
+  // Shifts a significand below the normal range and gathers its sticky bit, for pipes that
+  // register the rounding decision before the increment. The biased exponent is the one a
+  // normalized significand would take.
   localparam int unsigned BIASED_W = 12;
   localparam int unsigned EXP_FIELD_W = EXP_W + 2;  // exponent field with carry and overflow room
 
