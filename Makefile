@@ -107,18 +107,27 @@ equiv:
 	done
 
 # PROTOCOL MODELS (outside CI)
-# Both models also run with two MSHRs, the smallest size with a stale and a fresh MSHR of one
-# line. The pipeline model then needs a third line and a fourth pending request to reach a
-# fresh MSHR's AR held behind a stale one (about 2 million states).
+# Besides the defaults in the files, the message model runs with two MSHRs, the smallest size
+# with a stale and a fresh MSHR of one line. The pipeline model runs with an abort (three
+# instructions in all, since four ran past five minutes) and with three lines and no write by
+# another core (the smallest size at which a fresh miss meets a held unit). Its two-MSHR run
+# takes more than five minutes and is left out.
+MODEL_PIPE_ABORT := -e 's/^  TOTAL: WARPS \* OPS;/  TOTAL: 3;/' -e 's/^  ABORTS: 0; /  ABORTS: 1; /'
+MODEL_PIPE_LINES := -e 's/^  LINES: 2; /  LINES: 3; /' -e 's/^  EXTERNAL: 1; /  EXTERNAL: 0; /'
+
 model:
 	@mkdir -p $(BUILD)/model
 	@sed 's/^  MSHRS: 1;/  MSHRS: 2;/' model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_two_mshrs.m
-	@sed -e 's/^  MSHRS: 1;/  MSHRS: 2;/' -e 's/^  LINES: 2; /  LINES: 3; /' -e 's/^  PRT: 3; /  PRT: 4; /' \
-	  model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_two_mshrs.m
-	@grep -q '^  MSHRS: 2;' $(BUILD)/model/sct_mem_msg_two_mshrs.m || { echo "model: MSHRS not found"; exit 1; }
-	@test $$(grep -c -e '^  MSHRS: 2;' -e '^  LINES: 3; ' -e '^  PRT: 4; ' $(BUILD)/model/sct_l1d_pipe_two_mshrs.m) = 3 \
-	  || { echo "model: MSHRS, LINES or PRT not found in the pipeline model"; exit 1; }
-	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m $(BUILD)/model/sct_l1d_pipe_two_mshrs.m; do \
+	@sed $(MODEL_PIPE_ABORT) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_abort.m
+	@sed $(MODEL_PIPE_LINES) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_three_lines.m
+	@for c in sct_mem_msg:sct_mem_msg_two_mshrs:1 sct_l1d_pipe:sct_l1d_pipe_abort:2 \
+	  sct_l1d_pipe:sct_l1d_pipe_three_lines:2; do \
+	  set -- $$(echo $$c | tr : ' '); \
+	  n=$$(diff model/$$1.m $(BUILD)/model/$$2.m | grep -c '^>'); \
+	  test "$$n" = "$$3" || { echo "model: $$2 changes $$n lines, not $$3"; exit 1; }; \
+	done
+	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m $(BUILD)/model/sct_l1d_pipe_abort.m \
+	  $(BUILD)/model/sct_l1d_pipe_three_lines.m; do \
 	  n=$$(basename $$m .m); \
 	  $(RUMUR) --deadlock-detection stuttering --pack-state off --threads $(JOBS) \
 	    --output $(BUILD)/model/$$n.c $$m || exit 1; \

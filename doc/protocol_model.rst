@@ -20,6 +20,15 @@ got from a fresh refill of the line (trace M). The L1D now holds a fresh MSHR's 
 stale MSHR of its line lacks data, both models have that rule, and the two-MSHR
 configurations pass.
 
+The memory-instruction flow then changed. A warp may have up to four memory instructions
+between issue and acceptance, numbered in issue order, and the LSU refuses a request that is not
+its warp's oldest unaccepted one. The pipeline model now has that flow, with the replay entries
+of each warp, the hold of a freed MSHR or queue slot for the replay it woke, and aborts. It
+found that a wake given to an entry that an abort then drops is lost, so that a waiter of
+another CTA can wait for good (traces N and O). The model passes with a rule that hands such a
+wake to the next waiter. The message model still has the earlier flow of one memory
+instruction per warp.
+
 Message model
 -------------
 
@@ -61,13 +70,28 @@ L2 performs them and answers them in order, and the write tracker frees in order
 port is in order. Another core may write any line at any time, which exercises the FENCE and
 aq rules.
 
+The scheduler and the refusal path of this model are those of the flow before several memory
+instructions per warp were allowed. A refusal carries ``refuse_seq`` as a sum of wake counts,
+and an MSHR waiter is woken by each freed pending request and dequeue. The model has not been
+brought to the new flow, which the pipeline model checks alone.
+
 Pipeline model
 --------------
 
-One firing of the clock rule is one core cycle. Its inputs are the warp whose line request
-enters the tag stage, an R last beat, a B response and an atomic response. Issue, replay and
-the L2's work happen between cycles. In each cycle the model does the following, reading
-every table as it stood at the start of the cycle:
+One firing of the clock rule is one core cycle. Its inputs are the warp whose oldest collected
+instruction enters the tag stage, an R last beat, a B response and an atomic response. Issue,
+replay, an abort and the L2's work happen between cycles.
+
+Each warp issues a nondeterministic sequence of loads, stores, atomics, atomics with aq and
+FENCEs, numbered in issue order. A warp issues while fewer than four of its memory
+instructions are unaccepted and it has no replay entry. A load or store waits for the warp's
+atomics, an atomic waits until every instruction of the warp is accepted and its stores and
+load misses are done, and a FENCE waits for an empty warp. An issued or replayed instruction
+waits in its collector unit, and the warp's oldest one there enters the tag stage. The
+instruction number is the index of the instruction in the warp's sequence, so it never wraps.
+
+In each cycle the model does the following, reading every table as it stood at the start of the
+cycle:
 
 - an R last beat frees its MSHR, installs the line and moves the MSHR's pending requests into
   the fill buffer, which answers them in the next cycle;
@@ -80,23 +104,52 @@ every table as it stood at the start of the cycle:
   starts if no fence is running;
 - an invalidation marks stale the MSHRs that were open at the start of its cycle and are still
   open at its end (an MSHR allocated in that cycle stays fresh, because its AR leaves later);
-- the decide stage accepts or refuses the request that was in the tag stage in the previous
-  cycle, and its report reaches the scheduler in the next cycle;
-- the scheduler wakes waiters with this cycle's free counts and takes last cycle's reports.
+- the decide stage takes the request that was in the tag stage in the previous cycle. A request
+  whose instruction is not its warp's oldest unaccepted one is refused with ``WAIT_BEHIND`` and
+  changes no table. Any other is accepted or refused by the L1D. An acceptance raises the warp's
+  oldest-unaccepted count in its cycle, and a refusal reaches the scheduler in the next cycle;
+- a load miss that needs a new MSHR or a queue slot takes one only if the allocation units
+  exceed the reserved units, or if it is the replay that holds a unit;
+- the scheduler drops the entries of an aborting warp and every refusal of that warp that
+  arrives;
+- the LSU wakes waiters with last cycle's free counts, and the wake reaches the scheduler in the
+  next cycle;
+- the scheduler wakes a ``WAIT_BEHIND`` entry whose number was the oldest unaccepted one at the
+  start of the cycle.
 
 An atomic that finds the atomic queue full stays in the decide stage, and the tag stage takes
 nothing new, until the queue has room. The line valid bits take a store's eviction first, then
 the install, then the invalidation, so an invalidation also removes a line installed in its
 cycle. The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request
-table, miss queue, write tracker, atomic tracker, fill buffer), the fence queue and the replay
-logic of the scheduler.
-The switches at the top of the file name the same-cycle rules below. Each is true in the
-design, and the removal runs below show which of them the checker needs.
+table, miss queue, write tracker, atomic tracker, fill buffer), the fence queue, the LSU's
+waiter list and holds, and the replay entries of the scheduler.
+
+The allocation units and their holds follow the microarchitecture notes (Held resources).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value in the model
+   * - Allocation units
+     - free MSHRs while the miss queue is empty, plus free queue slots
+   * - ``wake_count[WAIT_MSHR]``
+     - MSHRs freed in the previous cycle
+   * - Reserved units
+     - holds, plus the count reported in the cycle
+   * - Hold
+     - set in the cycle after its waiter is woken, ended when its request is decided or its
+       entry is dropped
+
+The switches at the top of the file name the same-cycle rules and the order and replay rules
+below. Each is true in the design or in the rules settled below, and the removal runs below
+show which of them the checker needs.
 
 Properties
 ----------
 
-Both models check the same properties. A message or response that its receiver does not
+Both models check the same properties of the memory path, and the pipeline model also checks
+the order and replay rules. A message or response that its receiver does not
 expect fails an assertion (R data for an MSHR with no read out, a B or atomic response with
 nothing outstanding, a report for a warp with no request, an ARID reused while its read is
 outstanding).
@@ -120,11 +173,24 @@ outstanding).
 - Atomics seen by other warps: a load accepted after an atomic's response has arrived
   returns that atomic's result or a later value (the row of the interface specification's
   table for an atomic and a load miss of other warps).
-- Retirement: every instruction retires exactly once and never before its acceptance.
+- Retirement: every instruction retires exactly once and never before its acceptance. An
+  instruction of an aborting warp retires once, as accepted or as dropped, and only a refused
+  instruction of an aborting warp is dropped.
+- Order of acceptance (pipeline model): no instruction is accepted while an older memory
+  instruction of its warp is unaccepted, checked at each acceptance and in every state, and a
+  warp's accepted instructions are exactly those below its oldest-unaccepted count, so its
+  acceptances follow its issue sequence.
+- Replay entries (pipeline model): a warp's entries leave the replay queue in sequence order
+  (checked at each replay), a warp has at most one woken entry, only its oldest unaccepted
+  instruction waits on an L1D resource, every LSU waiter record belongs to a refused or
+  waiting instruction, and every waiting entry has a waiter record or a wake on its way.
+- Held units (pipeline model): a hold belongs to its warp's oldest unaccepted instruction while
+  that instruction is refused, woken or being replayed, the held units never exceed the free
+  units, and a replay that holds a unit always finds one (checked at its decision).
 - Deadlock: the checker finds no state in which work is left and nothing can happen. The
   message model has no cycles apart from its end state, because every rule uses up an issue,
-  a free or a message. The pipeline model ticks idle cycles, so a hang shows as a state whose every successor is
-  itself, which rumur's stuttering detection reports.
+  a free or a message. The pipeline model ticks idle cycles, so a hang shows as a state whose
+  every successor is itself, which rumur's stuttering detection reports.
 
 Covers make sure that the interesting cases are reached. A cover that is never hit fails the
 run. They include a refusal woken at its arrival and refused again (DR-07 of the design
@@ -139,13 +205,27 @@ whose data are older than the invalidation, a load miss beside a stale MSHR of i
 (queued at one MSHR, a second MSHR at two) and an AR held behind a stale MSHR of its line (hit
 trivially at one MSHR).
 
+The covers of the order and replay rules are a request refused behind an older refusal, two
+instructions of one warp in the tag and decide stages, a ``WAIT_BEHIND`` entry woken in the
+cycle after the acceptance before it, a refusal woken in its decision cycle and at its arrival,
+a woken replay refused again and one that takes no entry of its resource, a replay taking its
+held unit, a fresh miss refused because the free units are held, an entry dropped, a refusal
+dropped at its arrival, an instruction dropped behind a dropped one and a woken entry dropped.
+A cover that a configuration cannot reach by its sizes is written so that it is hit trivially
+there (for example at ``ABORTS: 0`` or at two lines), and the table below shows which
+configuration reaches it. A ``WAIT_BEHIND`` entry woken at its arrival needs an acceptance at
+the check stage in the cycle of the refusal, and the model has no check-stage hand-over except
+the FENCE, which is never refused behind, so that case is not reached.
+
 Sizes and results
 -----------------
 
 Every configuration has two warps of one thread, one word per line, a write tracker of one
-entry, one atomic in flight, a fence queue of four entries and one write by another core. The
-default configuration is the one in the files. ``make model`` runs the two defaults and both
-models with two MSHRs.
+entry, one atomic in flight and a fence queue of four entries. The message model issues two
+instructions per warp, one at a time. The pipeline model issues up to two per warp, the second
+before the first is accepted, four in all unless the table says otherwise. The default
+configuration is the one in the files, with one write by another core and no abort.
+``make model`` runs every row of the table except the pipeline model with two MSHRs.
 
 .. list-table::
    :header-rows: 1
@@ -162,49 +242,64 @@ models with two MSHRs.
      - 1, 1, 3
      - 2 per warp
      - 1,575,440
-     - 51 s
+     - 46 s
      - 164 MB
    * - Message, two MSHRs
      - 3
      - 2, 1, 3
      - 2 per warp
      - 1,746,637
-     - 91 s
+     - 92 s
      - 176 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
-     - 932,866
-     - 56 s
-     - 86 MB
-   * - Pipeline, three lines
+     - 1,147,065
+     - 113 s
+     - 107 MB
+   * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
+     - 2
+     - 1, 1, 3
+     - 3 in all
+     - 339,263
+     - 40 s
+     - 33 MB
+   * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 1, 3
      - 2 per warp
-     - 2,026,119
-     - 204 s
-     - 197 MB
-   * - Pipeline, two MSHRs
+     - 341,401
+     - 39 s
+     - 33 MB
+   * - Pipeline, two MSHRs (``MSHRS: 2``, ``LINES: 3``, ``PRT: 4``, ``INFLIGHT: 1``)
      - 3
      - 2, 1, 4
-     - 2 per warp
-     - 2,129,312
-     - 184 s
-     - 205 MB
+     - 2 per warp, one in flight
+     - 2,252,041
+     - 368 s
+     - 232 MB
 
-All pass, with every cover hit. The figures are for the models with stale MSHRs and the hold
-of a fresh MSHR's AR behind a stale one, except the three-line pipeline row, which was
-measured before the hold was added and was not run again. At one MSHR the hold never applies,
-so the default runs explore the same states as before it. Without the hold
-(``HOLD_AR_FOR_STALE: false``) the message model with two MSHRs stops on trace M after
-1,491,712 states (69 s with one checker thread). The times were measured with two checker
-threads on an 8-thread machine shared with other jobs (load average 11 to 22), so they vary
-between runs.
-The three-line pipeline configuration (``LINES: 3``) ran past five minutes at the higher load,
-so the default was cut to two lines and the three-line run with one MSHR is made by hand. The two-MSHR
-configurations set ``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``,
-because with two lines and two MSHRs no miss is ever queued.
+All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
+reach by its sizes is hit trivially there, as said above. The pipeline model with two MSHRs ran
+past five minutes, so it was cut to one instruction in flight per warp (``INFLIGHT: 1``) and
+left out of ``make model``. That run found no error, but the two covers of held units, which
+need three lines at one MSHR, were not hit. They were then made trivial at two MSHRs, and the
+run was not repeated. The pipeline's abort configuration has three instructions in all,
+because four with an abort did not finish within five minutes (over 3.3 million states), and
+the three-line configuration has no write by another core, because with one it did not finish
+within five minutes (over 1.2 million states). A fresh miss refused because the free units
+are held needs three lines and four loads, so only the three-line run reaches it.
+
+The message model has not changed, and its state counts are those given before. The times are
+those of one ``make model JOBS=2`` run, with two checker threads on an 8-thread machine shared
+with other jobs, so they vary between runs. The memory figures come from separate runs of the
+same configurations under ``/usr/bin/time``, and for the message model from the earlier runs. Without the stale MSHR's AR hold (``HOLD_AR_FOR_STALE: false``)
+the message model with two MSHRs stops on trace M after 1,491,712 states (69 s with one
+checker thread, measured on the earlier models). The two-MSHR configurations set
+``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``, because with two
+lines and two MSHRs no miss is ever queued.
+
 Each run was made with these commands, from the repository root:
 
 .. code-block:: sh
@@ -215,14 +310,12 @@ Each run was made with these commands, from the repository root:
    cc -std=c11 -O2 -mcx16 -o build/model/sct_mem_msg build/model/sct_mem_msg.c -lpthread
    /usr/bin/time -f "%e s %M KB" build/model/sct_mem_msg
 
-The pipeline model is run the same way, and ``make model JOBS=2`` gives the two default runs
-and the two-MSHR runs of both models, with the constants changed by ``sed`` in a copy of each
-model in the build folder. It took about 30 minutes in all on a machine with a load average of
-15 to 27 (188, 149, 167 and 763 s of checking, the rest compiling), and each check is stopped
-after 30 minutes. For the other
-configurations the constants were changed with ``sed`` in a copy of the model in the build
-folder, which was then checked with the same commands. The verifier exits with 0 when it finds
-no error and every cover is hit.
+The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
+changing the constants with ``sed`` in a copy of the model in the build folder, checks that
+each ``sed`` changed the expected number of lines, and then runs every configuration. It took 8.5 minutes in all at a load average of about 17, 330 s of it checking and the rest
+compiling.
+Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
+every cover is hit.
 
 The earlier models, with one fence per warp and the other rules that the comparison below
 replaced, also passed a deep message configuration with two lines, two pending requests and
@@ -232,11 +325,14 @@ Rules checked by removal
 ------------------------
 
 Each rule below is a switch in a model. With the switch off, the checker should fail, so that
-no rule is left unchecked and no property passes vacuously. All were run again on the models
-with stale MSHRs, at the default sizes and with one checker thread, and each failure came
-within 90 seconds. The first failure found depends
-on the order in which the threads of the checker explore, so a run may report another symptom
-of the same fault.
+no rule is left unchecked and no property passes vacuously. The rules up to the stale MSHR's
+AR hold were run on the models with stale MSHRs and one instruction per warp, at the default
+sizes and with one checker thread, and each failure came within 90 seconds. They have not been
+run again on the pipeline model with several instructions per warp. The order and replay
+rules, from ``ORDER_CHECK`` on, were run on the present pipeline model with one checker thread,
+in the configuration named in the table, and each failed within 45 seconds. The first failure
+found depends on the order in which the threads of the checker explore, so a run may report
+another symptom of the same fault.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +376,29 @@ of the same fault.
    * - An AR waits while a stale MSHR of its line lacks data
      - Message, two MSHRs
      - A load returns a value newer than a later load of its thread (trace M)
+   * - A request goes to the L1D only as its warp's oldest unaccepted instruction
+       (``ORDER_CHECK``)
+     - Pipeline
+     - An instruction accepted while an older one of its warp is unaccepted
+   * - A ``WAIT_BEHIND`` entry waits until its number is the oldest unaccepted one
+       (``BEHIND_WAITS_OLDEST``)
+     - Pipeline
+     - A replay entry leaves ahead of an older one
+   * - A refusal takes part in the wake-up of its decision cycle (``REFUSAL_JOINS_WAKE``,
+       which replaces the arrival rule above)
+     - Pipeline, and three lines
+     - Deadlock. A load decided in the cycle after its line's last beat finds the pending-request
+       table full of filled requests and is refused, and the only count of that free is
+       reported in its decision cycle
+   * - A woken MSHR waiter holds a unit for its replay (``HOLD_UNITS``)
+     - Pipeline, three lines
+     - More units held than are free, because a fresh miss took a held unit
+   * - A drop clears the waiter record before the wake-up of its cycle (``DROP_ENDS_WAIT``)
+     - Pipeline, abort
+     - A waiter record left for a dropped instruction
+   * - A wake that its replay did not use goes to the next waiter (``PASS_UNUSED_WAKE``)
+     - Pipeline, abort
+     - Deadlock (trace N)
 
 Three switches no longer fail when turned off at the default size, and are kept because the
 RTL has all three rules:
@@ -333,13 +452,16 @@ of other warps holds as written.
 - Each MSHR free wakes every waiter on ``WAIT_ORDER``. Oldest-first wake-up is kept for the
   other resources, because a waiter that gets an entry of one of them always frees an entry
   of the same resource later, and the models find no deadlock there.
-- ``wake_count`` counts, per cycle, pending-request entries freed and miss-queue dequeues
-  (``WAIT_MSHR``), B responses (``WAIT_WTRACK``), atomic responses (``WAIT_PORT``) and MSHRs
-  freed (``WAIT_ORDER``). An MSHR free needs no ``WAIT_MSHR`` count of its own, because every
-  MSHR frees in the cycle of, or after, its last pending request.
-- ``refuse_seq`` is the wake sum before the cycle whose tables the refusal was decided on. A
-  refusal that arrives in a cycle with frees of its resource joins the waiters as the youngest
-  and is woken if that cycle's count reaches it.
+- In the message model, ``wake_count`` counts, per cycle, pending-request entries freed and
+  miss-queue dequeues (``WAIT_MSHR``), B responses (``WAIT_WTRACK``), atomic responses
+  (``WAIT_PORT``) and MSHRs freed (``WAIT_ORDER``), and ``refuse_seq`` is the wake sum before
+  the cycle whose tables the refusal was decided on. A refusal that arrives in a cycle with
+  frees of its resource joins the waiters as the youngest and is woken if that cycle's count
+  reaches it. This is the earlier flow.
+- In the pipeline model, ``wake_count[WAIT_MSHR]`` counts the MSHRs freed, one allocation unit
+  each, as the microarchitecture notes now give it. The LSU keeps the waiters, and a refusal
+  joins them as the youngest in its decision cycle, in which the count of the frees of the
+  previous cycle is applied. The wake and the refusal reach the scheduler one cycle later.
 - The decide stage sees the tables as the previous cycle left them. The tag stage's compares
   are corrected with that cycle's allocation, install, eviction, invalidation, queue move,
   MSHR free and write or atomic free.
@@ -357,7 +479,43 @@ of other warps holds as written.
   of its own cycle, so no line installed in that cycle survives it.
 - The L1D keeps in-flight atomics in order, for their in-order responses and for the AR holds.
   When that tracker is full the atomic is held at the L1D input, not refused.
-- A line request's acceptance reaches the scheduler no later than its first writeback.
+- A line request's acceptance reaches the scheduler no later than its first writeback. In the
+  pipeline model it reaches it in its decision cycle.
+
+The flow with several memory instructions per warp left these points open, and the pipeline
+model settles them as follows. The first is a fault of the microarchitecture notes, and the
+others are readings of them.
+
+- A woken entry that is dropped, or whose replay is decided without taking an entry of the
+  resource it was woken for, passes its wake on. The LSU keeps, per warp, the resource that
+  woke its oldest instruction until that instruction's replay is decided or its entry is
+  dropped, and then counts one free of that resource in the next cycle's wake-up unless the
+  replay took an entry of it (a new MSHR or queue slot, a write-tracker entry, an atomic
+  entry). For ``WAIT_MSHR`` this record is the hold. Without the rule the checker finds traces
+  N and O (``PASS_UNUSED_WAKE``). ``WAIT_ORDER`` wakes every waiter, so it keeps no record.
+- The order check is made at the decide stage, against the oldest-unaccepted count at the start
+  of the cycle. The model decides one request per cycle, so the count already includes every
+  earlier decision.
+- The LSU stages between the staging register and the request stage are left out. An instruction
+  enters the tag stage from its collector unit, the warp's oldest collected instruction first,
+  which is the staging register's pick.
+- The L1D sees the LSU's holds directly. The notes do not say how the L1D learns which waiters
+  a count woke, or that a hold ended by a drop (R-5 of the design review of the change).
+- A drop clears the warp's LSU waiter record in its own cycle, ahead of that cycle's wake-up,
+  so a count is never given to a dropped waiter (``DROP_ENDS_WAIT``, also R-5). A hold ends
+  at the drop of its entry, as the notes say.
+- A drop names its instruction. The notes give ``drop[l]`` as a strobe per entry, which does not
+  say which instruction was dropped (R-1), and the model leaves that signal out.
+- The interface definitions that came with the change already carry ``drop`` per warp and
+  number modulo 4 (``sct_lsu_evt_if``) and a count of held allocations from the LSU to the L1D
+  (``held_count`` of ``sct_dmem_if``), which agree with the two points above. The
+  microarchitecture notes do not describe them yet.
+- An MSHR or queue slot freed in a cycle can be allocated from the next cycle, the cycle in
+  which it is reported and reserved (R-6). The decide stage reads the tables as the previous
+  cycle left them, so this holds by construction.
+- A hold starts in the cycle after its waiter is woken, and the units reported in a cycle are
+  reserved as a whole in that cycle. A woken waiter on ``WAIT_MSHR`` holds a unit even when its
+  refusal was for a full pending-request table or a queued miss of its line, which need none.
 
 Two points are left to the RTL. The fill buffer must hold a line until every request merged
 into it has been written back, because R data cannot be held back. The models give each
@@ -377,6 +535,11 @@ Where the two differed, the model was changed to the RTL and run again, and both
 with the RTL's rules. No rule of the RTL made a model fail, so no fault was found. The stale
 MSHRs, compared later, made the message model with two MSHRs fail (trace M), and the hold of
 a fresh MSHR's AR behind a stale one was then added to the RTL and to both models.
+
+The flow with several memory instructions per warp was modelled from the microarchitecture
+notes alone (Memory instructions, LSU and L1D), and no RTL of it was read. The rows below
+describe the flow of one instruction per warp, and the scheduler rows no longer match the
+pipeline model.
 
 .. list-table::
    :header-rows: 1
@@ -696,11 +859,68 @@ M. With two MSHRs, a stale MSHR answers a load with a newer value than a later l
    stale MSHR's AR (ID 1) at cycle 1875, the harness's write at 1876, that MSHR's last beat at
    1978 and the fresh MSHR's AR (ID 0) at 1981.
 
+N. A woken entry dropped by an abort takes its wake with it.
+
+   1. Warp 1 stores to line A, and the store takes the only write-tracker entry.
+   2. A store of warp 0, in another CTA, and then warp 1's next store are refused with
+      ``WAIT_WTRACK``. Warp 0 is the older waiter.
+   3. The B response frees the entry. In the next cycle the count of one wakes warp 0.
+   4. Warp 0's CTA traps before the replay issues. Its abort rises, and the scheduler drops the
+      woken entry.
+   5. Warp 1 waits on ``WAIT_WTRACK`` with the write tracker empty and no write outstanding, so
+      no count will wake it. The checker reports a deadlock.
+
+   This is a fault of the microarchitecture notes (Abort and launch, Refusal, replay and
+   wake-up), which let an abort drop a woken entry but give its wake to no one. The same
+   happens on ``WAIT_MSHR`` and ``WAIT_PORT``. It was found first at four instructions with
+   an abort and two checker threads, and the steps above are the shortest trace, from the
+   abort configuration without ``PASS_UNUSED_WAKE`` and one thread.
+
+O. A woken replay refused for another resource, then dropped, loses its wake.
+
+   1. Warp 0 stores to line A, and the store takes the only write-tracker entry. Warp 1 loads
+      line A, and the miss takes the MSHR.
+   2. Warp 0's next store, to line A, and warp 1's store to line B are refused with
+      ``WAIT_WTRACK``. Warp 0 is the older waiter.
+   3. The B response frees the entry, and the count wakes warp 0. Its replay is refused with
+      ``WAIT_ORDER``, because the load miss of line A is still open. It used the
+      ``WAIT_WTRACK`` wake and took no write-tracker entry.
+   4. Warp 0's abort rises, and the refusal is dropped at its arrival.
+   5. Warp 1's store waits on ``WAIT_WTRACK`` with the tracker empty, as in trace N.
+
+   Found with a rule that passed the wake on only when a woken entry was dropped, so passing it
+   on at the drop alone is not enough. With the rule settled above (the wake is passed on at
+   the decision of the replay too) the abort configuration passes. Without an abort the
+   wake comes back when the replay is accepted later, so both traces need one.
+
+   Test for N and O: two CTAs on the Small build whose warps store to one line each, with a
+   write-response latency long enough that the write tracker fills and stores of both CTAs are
+   refused with ``WAIT_WTRACK``. A trap in the first CTA is swept one cycle at a time over the
+   cycles between the B response that wakes its warp and that warp's replay, and again up to
+   the replay's refusal for a line made busy by a load miss of the second CTA. The second CTA
+   must complete. Top-level test ``abort_wake``, which does not exist yet.
+
 What the models leave out
 -------------------------
 
 - Each warp has one thread and each line one word, so coalescing, line splits, partial
-  masks, byte strobes and lane errors are not modelled. Neither are aborts and their drain.
+  masks, byte strobes and lane errors are not modelled. Every instruction is one line
+  request, so a refusal after part of an instruction was accepted is not reached.
+- The message model keeps the flow of one memory instruction per warp, with one replay entry,
+  no aborts and the wake-up by ``refuse_seq``. The flow of several instructions per warp, its
+  order check, replay entries, holds and aborts are checked by the pipeline model alone.
+- Shared memory, LR and SC, and instructions without lanes are not modelled, so the check stage
+  hands over nothing but FENCEs, which issue only into an empty warp and are never refused
+  behind. Two acceptances of one warp in one cycle (R-2 of the design review of the change)
+  and a ``WAIT_BEHIND`` entry woken at its arrival are not reached.
+- A warp has at most two instructions (``OPS: 2``), so the issue limit of four unaccepted
+  instructions never binds, and the 3-bit instruction number and its wrap are not modelled.
+- At most one warp aborts, only while it has an unaccepted instruction, and its slot is not
+  launched again. The abort runs at three instructions in all (``TOTAL: 3``), because four with
+  an abort ran past five minutes.
+- The drop signal is modelled by instruction, not as the strobe of the notes (R-1), and the
+  L1D reads the LSU's holds directly (R-5). The LSU's per-number records of load table entries,
+  atomic slots and store error masks (R-3, R-4) are not modelled.
 - R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
   to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
 - The fill buffer answers every filled request in the cycle after its fill. Its rate of one
@@ -712,15 +932,20 @@ What the models leave out
   by others is not reported.
 - The stalls that only delay a request are not modelled (see the comparison above).
 - At one MSHR a load miss beside a stale MSHR of its line joins the miss queue, so two MSHRs of
-  one line, one of them stale, are reached only in the two-MSHR runs. ``make model`` runs the
-  message model at two MSHRs and leaves out the pipeline model's two-MSHR run.
+  one line, one of them stale, are reached only in the two-MSHR runs.
 - The models test at the AR whether a stale MSHR of the line is open. The L1D's record of
   that MSHR, taken at allocation or in the queue entry and dropped when the MSHR has its data,
   is not modelled, and neither are errored reads, which end the hold as good ones do.
 - At most four fences exist at once at these sizes, so the fence queue never fills, and the
   stall of a FENCE or an aq fence on a full queue is not reached.
-- The default pipeline configuration has two lines, against three in the message model, so
-  ``make model`` leaves a miss to a third line while an MSHR and the queue hold two others
-  (trace H) to the three-line run.
+- The default pipeline configuration has two lines, against three in the message model. A
+  miss to a third line while an MSHR and the queue hold two others (trace H), and a fresh miss
+  that meets a held unit, are reached only in the three-line run, which has no write by another
+  core, so the FENCE and stale-data checks there see only the warps' own writes.
+- The pipeline model's two-MSHR run has one instruction in flight per warp and is not part of
+  ``make model``, so a fresh MSHR's AR held behind a stale one is not checked together with
+  several instructions per warp.
+- The wait for room in the miss queue is checked at one queue entry. The notes now give 16
+  entries, which changes only the count of allocation units.
 - The sizes are the ones in the table. Larger tables and more threads were not run, because
   their state spaces do not finish in five minutes.

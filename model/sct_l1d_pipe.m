@@ -8,6 +8,8 @@ const
   ATOMQ: 1;       -- atomics between request and response
   OPS: 2;         -- memory instructions per warp
   TOTAL: WARPS * OPS; -- memory instructions of all warps
+  INFLIGHT: 4;    -- memory instructions of a warp between issue and acceptance
+  ABORTS: 0;      -- warps whose abort rises
   FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
   MAXV: WARPS * OPS + EXTERNAL;
@@ -21,11 +23,20 @@ const
   MERGE_ON_FREE: true;         -- a merge in the cycle its MSHR frees takes that fill
   QUEUE_FIRST: true;           -- the queue head takes any free MSHR before a new miss does
   HOLD_SKIPS_ACKED: true;      -- an AR hold count leaves out writes answered in its cycle
-  ARRIVAL_SEES_WAKE: true;     -- a refusal arriving with a free of its resource is woken
+  REFUSAL_JOINS_WAKE: true;    -- a refusal takes part in the wake-up of its decision cycle
   ORDER_WAKES_ALL: true;       -- a free wakes every order waiter, not only the oldest
   FENCE_DONE_AFTER_FREE: true; -- a fence completes after the cycle its last MSHR frees
   STALE_ON_INVALIDATE: true;   -- MSHRs open at an invalidation install nothing, take no merges
   HOLD_AR_FOR_STALE: true;     -- an AR waits while a stale MSHR of its line lacks data
+
+  -- ORDER AND REPLAY RULES
+  -- DROP_ENDS_WAIT and PASS_UNUSED_WAKE are not in the microarchitecture notes. Without the
+  -- second an abort can lose a wake and leave a waiter of another warp asleep.
+  ORDER_CHECK: true;           -- a request goes to the L1D only as its warp's oldest unaccepted
+  BEHIND_WAITS_OLDEST: true;   -- a WAIT_BEHIND entry waits until its number is the oldest
+  HOLD_UNITS: true;            -- a woken MSHR waiter holds an allocation unit for its replay
+  DROP_ENDS_WAIT: true;        -- a drop clears the warp's waiter record before that cycle's wake
+  PASS_UNUSED_WAKE: true;      -- a wake its replay did not use goes to the next waiter
 
 type
   warp_t: scalarset(WARPS);
@@ -33,6 +44,7 @@ type
   mshr_t: scalarset(MSHRS);
   prt_t: scalarset(PRT);
   rank_t: 0..WARPS-1;
+  unit_t: 0..MSHRS + QUEUE;
   queue_t: 0..QUEUE-1;
   wtrack_t: 0..WTRACK-1;
   atomq_t: 0..ATOMQ-1;
@@ -43,14 +55,23 @@ type
   hold_t: 0..HOLDS;
 
   kind_t: enum { LD, ST, AMO, AMO_AQ, FENCE };
-  res_t: enum { RES_MSHR, RES_WTRACK, RES_ORDER, RES_PORT };
-  op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE };
-  mem_state_t: enum { MI_IDLE, MI_ISSUED, MI_PIPE, MI_WAIT, MI_WOKEN };
-  report_kind_t: enum { RP_NONE, RP_ACCEPT, RP_REFUSE };
+  res_t: enum { RES_MSHR, RES_WTRACK, RES_ORDER, RES_PORT, RES_BEHIND };
+  op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE, OP_DROPPED };
+
+  -- where an issued, unaccepted instruction is
+  at_t: enum {
+    AT_COLLECT,              -- in a collector unit, after issue or replay
+    AT_PIPE,                 -- in the tag or decide stage
+    AT_REFUSED,              -- refusal on its way to the scheduler
+    AT_WAIT,                 -- replay entry waiting on an L1D resource
+    AT_BEHIND,               -- replay entry waiting behind an older instruction
+    AT_WOKEN                 -- replay entry woken
+  };
 
   -- floor, pend, ceil and got are the checker's
   op_rec: record
     st: op_state_t;
+    at: at_t;
     kind: kind_t;
     line: line_t;
     got: boolean;
@@ -60,18 +81,26 @@ type
   end;
 
   warp_rec: record
-    next: count_t;
-    mem: mem_state_t;        -- the instruction at next, between issue and acceptance
-    res: res_t;
+    next: count_t;           -- number of the next issue
+    oldest: count_t;         -- oldest unaccepted number, in the LSU and the scheduler
+    abort: boolean;
     floor: array[line_t] of ver_t;
     wpend: array[line_t] of count_t;
     ops: array[op_t] of op_rec;
   end;
 
   report_rec: record
-    kind: report_kind_t;
+    valid: boolean;
+    warp: warp_t;
+    op: op_t;
     res: res_t;
-    stale: boolean;          -- refuse_seq differs from the sum at arrival
+  end;
+
+  -- a woken waiter until its replay is decided, holding a unit if it waits on RES_MSHR
+  hold_rec: record
+    valid: boolean;
+    op: op_t;
+    res: res_t;
   end;
 
   lookup_rec: record
@@ -86,6 +115,7 @@ type
   decide_rec: record
     valid: boolean;
     warp: warp_t;
+    op: op_t;
     found: lookup_rec;       -- tag-stage results
   end;
 
@@ -148,6 +178,7 @@ type
   end;
 
   cache_tab: array[line_t] of line_rec;
+  hold_tab: array[warp_t] of hold_rec;
   mshr_tab: array[mshr_t] of mshr_rec;
   queue_tab: array[queue_t] of queue_rec;
   prt_tab: array[prt_t] of prt_rec;
@@ -172,9 +203,17 @@ type
 var
   -- SCHEDULER
   warp: array[warp_t] of warp_rec;
-  waitq: array[rank_t] of warp_t;
+  report: report_rec;                    -- refusal, seen the next cycle
+  abort_left: 0..ABORTS;
+
+  -- LSU WAKE-UP
+  waitq: array[rank_t] of warp_t;        -- waiters on L1D resources, oldest first
   waiters: 0..WARPS;
-  report: array[warp_t] of report_rec;   -- acceptance or refusal, seen the next cycle
+  wait_res: array[warp_t] of res_t;
+  wait_op: array[warp_t] of op_t;
+  wake_sig: array[warp_t] of boolean;    -- wake[l], seen the next cycle
+  hold: hold_tab;
+  wake_count: array[res_t] of 0..3;      -- frees of the previous cycle
 
   -- L1D
   decide: decide_rec;                    -- request between tag and decide stages
@@ -238,9 +277,88 @@ begin
   return n;
 end;
 
-function any_in_flight(w: warp_t): boolean;
+-- issued or accepted, and not retired
+function pending(w: warp_t; k: kind_t): boolean;
 begin
-  return exists i: op_t do warp[w].ops[i].st = OP_ACCEPTED end;
+  return exists i: op_t do
+    (warp[w].ops[i].st = OP_ISSUED | warp[w].ops[i].st = OP_ACCEPTED) & warp[w].ops[i].kind = k
+  end;
+end;
+
+function warp_empty(w: warp_t): boolean;
+begin
+  return forall i: op_t do
+    warp[w].ops[i].st != OP_ISSUED & warp[w].ops[i].st != OP_ACCEPTED
+  end;
+end;
+
+function unaccepted(w: warp_t): 0..OPS;
+var n: 0..OPS;
+begin
+  n := 0;
+  for i: op_t do
+    if warp[w].ops[i].st = OP_ISSUED then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function accepted(w: warp_t; i: op_t): boolean;
+begin
+  return warp[w].ops[i].st = OP_ACCEPTED | warp[w].ops[i].st = OP_DONE;
+end;
+
+function is_entry(w: warp_t; i: op_t): boolean;
+begin
+  return warp[w].ops[i].st = OP_ISSUED
+       & (warp[w].ops[i].at = AT_WAIT | warp[w].ops[i].at = AT_BEHIND
+          | warp[w].ops[i].at = AT_WOKEN);
+end;
+
+function has_entry(w: warp_t): boolean;
+begin
+  return exists i: op_t do is_entry(w, i) end;
+end;
+
+-- first instruction of the warp in a collector unit, or OPS if none
+function collected(w: warp_t): count_t;
+var n: count_t;
+begin
+  n := OPS;
+  for i: op_t do
+    if n = OPS & warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_COLLECT then n := i; end;
+  end;
+  return n;
+end;
+
+-- allocation units of WAIT_MSHR
+function units(ms: mshr_tab; qs: queue_tab): unit_t;
+var n: unit_t;
+begin
+  n := 0;
+  if !qs[0].valid then
+    for x: mshr_t do
+      if !ms[x].valid then n := n + 1; end;
+    end;
+  end;
+  for q: queue_t do
+    if !qs[q].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function holds_of(hs: hold_tab): 0..WARPS;
+var n: 0..WARPS;
+begin
+  n := 0;
+  for u: warp_t do
+    if hs[u].valid & hs[u].res = RES_MSHR then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function issue_over(w: warp_t): boolean;
+begin
+  return warp[w].abort | warp[w].next = OPS | issued_total() = TOTAL;
 end;
 
 function line_has_fresh_mshr(l: line_t): boolean;
@@ -263,12 +381,12 @@ end;
 
 function all_done(): boolean;
 begin
-  return issued_total() = TOTAL
-       & (forall w: warp_t do
-            warp[w].mem = MI_IDLE
-            & report[w].kind = RP_NONE
-            & forall i: op_t do warp[w].ops[i].st = OP_DONE | warp[w].ops[i].st = OP_NONE end
+  return (forall w: warp_t do
+            issue_over(w) & warp_empty(w) & !wake_sig[w] & !hold[w].valid
           end)
+       & !report.valid
+       & waiters = 0
+       & (forall res: res_t do wake_count[res] = 0 end)
        & !decide.valid
        & (forall m: mshr_t do !mshr[m].valid end)
        & (forall q: queue_t do !queue[q].valid end)
@@ -309,6 +427,21 @@ procedure retire(w: warp_t; i: op_t);
 begin
   assert warp[w].ops[i].st = OP_ACCEPTED "retired twice or before its acceptance";
   warp[w].ops[i].st := OP_DONE;
+  undefine warp[w].ops[i].at;
+  undefine warp[w].ops[i].kind;
+  undefine warp[w].ops[i].line;
+  undefine warp[w].ops[i].got;
+  undefine warp[w].ops[i].floor;
+  undefine warp[w].ops[i].pend;
+  undefine warp[w].ops[i].ceil;
+end;
+
+-- A refused instruction of an aborting warp retires without its access.
+procedure drop(w: warp_t; i: op_t);
+begin
+  assert warp[w].ops[i].st = OP_ISSUED & warp[w].abort "dropped outside an abort";
+  warp[w].ops[i].st := OP_DROPPED;
+  undefine warp[w].ops[i].at;
   undefine warp[w].ops[i].kind;
   undefine warp[w].ops[i].line;
   undefine warp[w].ops[i].got;
@@ -345,8 +478,8 @@ begin
   if warp[w].ops[i].kind = LD then
     for j: op_t do
       alias o: warp[w].ops[j] do
-        if j != i & o.st != OP_NONE & o.st != OP_DONE & o.kind = LD & o.line = l
-           & !isundefined(o.got) & !o.got then
+        if j != i & o.st = OP_ACCEPTED & o.kind = LD & o.line = l & !isundefined(o.got)
+           & !o.got then
           if j < i then
             if isundefined(o.ceil) then o.ceil := v; else o.ceil := vmin(o.ceil, v); end;
           else
@@ -373,8 +506,7 @@ begin
 
   for j: op_t do
     alias o: warp[w].ops[j] do
-      if j != i & o.st != OP_NONE & o.st != OP_DONE & !isundefined(o.got) & !o.got
-         & o.line = l then
+      if j != i & o.st = OP_ACCEPTED & !isundefined(o.got) & !o.got & o.line = l then
         if j < i then
           if isundefined(o.ceil) then o.ceil := v - 1; else o.ceil := vmin(o.ceil, v - 1); end;
         else
@@ -500,14 +632,15 @@ startstate
 begin
   for w: warp_t do
     warp[w].next := 0;
-    warp[w].mem := MI_IDLE;
-    undefine warp[w].res;
+    warp[w].oldest := 0;
+    warp[w].abort := false;
     for l: line_t do
       warp[w].floor[l] := 0;
       warp[w].wpend[l] := 0;
     end;
     for i: op_t do
       warp[w].ops[i].st := OP_NONE;
+      undefine warp[w].ops[i].at;
       undefine warp[w].ops[i].kind;
       undefine warp[w].ops[i].line;
       undefine warp[w].ops[i].got;
@@ -515,17 +648,29 @@ begin
       undefine warp[w].ops[i].pend;
       undefine warp[w].ops[i].ceil;
     end;
-    report[w].kind := RP_NONE;
-    undefine report[w].res;
-    undefine report[w].stale;
+    undefine wait_res[w];
+    undefine wait_op[w];
+    wake_sig[w] := false;
+    hold[w].valid := false;
+    undefine hold[w].op;
+    undefine hold[w].res;
   end;
+  report.valid := false;
+  undefine report.warp;
+  undefine report.op;
+  undefine report.res;
+  abort_left := ABORTS;
   for i: rank_t do
     undefine waitq[i];
   end;
   waiters := 0;
+  for res: res_t do
+    wake_count[res] := 0;
+  end;
 
   decide.valid := false;
   undefine decide.warp;
+  undefine decide.op;
   undefine decide.found;
   for l: line_t do
     cache[l].valid := false;
@@ -581,48 +726,97 @@ begin
 end;
 
 -- SCHEDULER ISSUE
--- Issue and replay put the request into the LSU, which hands it to the tag stage in a later
--- cycle of the clock rule's choosing.
+-- Issue and replay put the instruction into a collector unit. The warp's oldest one there
+-- enters the tag stage in a later cycle of the clock rule's choosing.
+procedure issue_op(w: warp_t; k: kind_t);
+begin
+  alias o: warp[w].ops[warp[w].next] do
+    o.st := OP_ISSUED;
+    o.at := AT_COLLECT;
+    o.kind := k;
+  end;
+  warp[w].next := warp[w].next + 1;
+end;
+
+function can_issue(w: warp_t): boolean;
+begin
+  return !warp[w].abort & warp[w].next < OPS & issued_total() < TOTAL
+       & unaccepted(w) < INFLIGHT & !has_entry(w) & !pending(w, FENCE);
+end;
+
 ruleset w: warp_t; k: kind_t; l: line_t do
   -- An atomic may issue behind an aq atomic of its warp, whose fence is then queued.
   rule "issue"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE)
-    & ((k = LD | k = ST) -> !in_flight(w, AMO) & !in_flight(w, AMO_AQ))
-    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD))
-    & issued_total() < TOTAL
+    can_issue(w) & k != FENCE
+    & ((k = LD | k = ST) -> !pending(w, AMO) & !pending(w, AMO_AQ))
+    & (is_atomic(k) -> unaccepted(w) = 0 & !in_flight(w, ST) & !in_flight(w, LD))
   ==>
   begin
-    alias o: warp[w].ops[warp[w].next] do
-      o.st := OP_ISSUED;
-      o.kind := k;
-      o.line := l;
-    end;
-    warp[w].mem := MI_ISSUED;
+    warp[w].ops[warp[w].next].line := l;
+    issue_op(w, k);
   end;
 end;
 
 ruleset w: warp_t do
   rule "issue FENCE"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & !any_in_flight(w) & issued_total() < TOTAL
+    can_issue(w) & warp_empty(w)
   ==>
   begin
-    warp[w].ops[warp[w].next].st := OP_ISSUED;
-    warp[w].ops[warp[w].next].kind := FENCE;
-    warp[w].mem := MI_ISSUED;
+    issue_op(w, FENCE);
   end;
+end;
 
+-- A warp's entries leave the replay queue in sequence order.
+ruleset w: warp_t; i: op_t do
   rule "replay"
-    warp[w].mem = MI_WOKEN
+    warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WOKEN & !warp[w].abort
   ==>
   begin
-    warp[w].mem := MI_ISSUED;
+    for j: op_t do
+      if j < i then
+        assert !(warp[w].ops[j].st = OP_ISSUED
+                 & (warp[w].ops[j].at = AT_REFUSED | is_entry(w, j)))
+          "replay entry left ahead of an older one";
+      end;
+    end;
+    warp[w].ops[i].at := AT_COLLECT;
   end;
+end;
+
+-- The abort rises while the warp has an unaccepted instruction and stays high.
+ruleset w: warp_t do
+  rule "abort"
+    abort_left > 0 & !warp[w].abort & unaccepted(w) > 0
+  ==>
+  begin
+    warp[w].abort := true;
+    abort_left := abort_left - 1;
+  end;
+end;
+
+procedure remove_waiter(u: warp_t);
+var n: 0..WARPS;
+begin
+  n := 0;
+  for x: rank_t do
+    if x < waiters & waitq[x] != u then
+      waitq[n] := waitq[x];
+      n := n + 1;
+    end;
+  end;
+  for x: rank_t do
+    if x >= n then undefine waitq[x]; end;
+  end;
+  waiters := n;
+  undefine wait_res[u];
+  undefine wait_op[u];
 end;
 
 -- CLOCK
 -- One call is one core cycle. Every table is read as it stood at the start of the cycle
 -- (the old_ copies) and written at its end. The parameters are the inputs of the cycle: the
--- warp whose line request enters the tag stage, an R last beat, a B and an atomic response.
+-- warp whose oldest collected instruction enters the tag stage, an R last beat, a B and an
+-- atomic response.
 procedure clock(w: warp_t; enter: boolean; m: mshr_t; beat: boolean; bresp: boolean;
                 aresp: boolean);
 var old_cache: cache_tab;
@@ -632,11 +826,22 @@ var old_prt: prt_tab;
 var old_wtrack: wtrack_tab;
 var old_atomq: atomq_tab;
 var old_decide: decide_rec;
-var old_report: array[warp_t] of report_rec;
+var old_report: report_rec;
+var old_hold: hold_tab;
+var old_wake_sig: array[warp_t] of boolean;
+var old_oldest: array[warp_t] of count_t;
+var old_count: array[res_t] of 0..3;
+var joined: boolean;
+var dropping: boolean;
+var took: boolean;
+var mshr_new: boolean;
+var blocked: boolean;
+var matched: boolean;
+var room: unit_t;
 var old_fence_busy: boolean;
 var old_fq_count: 0..FENCEQ;
 var old_last_free: last_free_rec;
-var wake: array[res_t] of 0..PRT + 2;
+var wake: array[res_t] of 0..3;
 var fill_line: line_t;
 var fill_data: ver_t;
 var fill_stale: boolean;
@@ -672,6 +877,9 @@ var outcome: report_rec;
 var count: array[res_t] of 0..WARPS;
 var j: 0..WARPS;
 var v: res_t;
+var e: op_t;
+var waiter: warp_t;
+var entry: op_t;
 begin
   old_cache := cache;
   old_mshr := mshr;
@@ -681,15 +889,23 @@ begin
   old_atomq := atomq;
   old_decide := decide;
   old_report := report;
+  old_hold := hold;
+  old_wake_sig := wake_sig;
+  old_count := wake_count;
   old_last_free := last_free;
   old_fence_busy := fence_busy;
   old_fq_count := fq_count;
   for u: warp_t do
-    report[u].kind := RP_NONE;
-    undefine report[u].res;
-    undefine report[u].stale;
+    old_oldest[u] := warp[u].oldest;
+    wake_sig[u] := false;
   end;
+  report.valid := false;
+  undefine report.warp;
+  undefine report.op;
+  undefine report.res;
   for res: res_t do wake[res] := 0; end;
+  joined := false;
+  mshr_new := false;
   moved := false;
   fill_stale := false;
   invalidate := false;
@@ -727,6 +943,7 @@ begin
     last_free.valid := true;
     last_free.mshr := m;
     wake[RES_ORDER] := wake[RES_ORDER] + 1;
+    wake[RES_MSHR] := wake[RES_MSHR] + 1;
   end;
 
   -- B RESPONSE
@@ -775,7 +992,6 @@ begin
       capture(old_prt[p].warp, old_prt[p].op, old_prt[p].data);
       retire(old_prt[p].warp, old_prt[p].op);
       clear_prt(p);
-      wake[RES_MSHR] := wake[RES_MSHR] + 1;
     end;
   end;
 
@@ -840,7 +1056,6 @@ begin
         end;
       end;
       pop_queue();
-      wake[RES_MSHR] := wake[RES_MSHR] + 1;
     end;
   end;
 
@@ -873,11 +1088,13 @@ begin
   if old_decide.valid then
     cover "line request in the cycle of an invalidation" invalidate;
     dw := old_decide.warp;
-    i := warp[dw].next;
+    i := old_decide.op;
     k := warp[dw].ops[i].kind;
-    outcome.kind := RP_ACCEPT;
+    outcome.valid := false;
+    undefine outcome.warp;
+    undefine outcome.op;
     undefine outcome.res;
-    undefine outcome.stale;
+    matched := old_hold[dw].valid & old_hold[dw].op = i;
 
     if k != FENCE then
       l := warp[dw].ops[i].line;
@@ -888,164 +1105,216 @@ begin
       end;
     end;
 
-    switch k
-    case LD:
-      if found.hit then
-        assert old_cache[l].valid "hit on a line that is no longer installed";
-        snapshot(dw, i);
-        capture(dw, i, old_cache[l].data);
-      elsif found.queued then
-        cover "load refused in the cycle its queued miss moves" moved & move_line = l;
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_MSHR;
-      elsif found.mshr_hit then
-        if exists p: prt_t do !old_prt[p].valid end then
+    -- The request stage refuses a request that is not its warp's oldest unaccepted one, and
+    -- the L1D never sees it.
+    cover "request refused behind an older refusal" INFLIGHT < 2 | i != warp[dw].oldest;
+    if ORDER_CHECK & i != warp[dw].oldest then
+      outcome.valid := true;
+      outcome.res := RES_BEHIND;
+    else
+      switch k
+      case LD:
+        if found.hit then
+          assert old_cache[l].valid "hit on a line that is no longer installed";
           snapshot(dw, i);
-          add_prt(dw, i, l, at);
-          if MERGE_ON_FREE & beat & found.mshr = m then
-            cover "merge in the cycle its MSHR frees" true;
-            prt[at].filled := true;
-            prt[at].data := fill_data;
+          capture(dw, i, old_cache[l].data);
+        elsif found.queued then
+          cover "load refused in the cycle its queued miss moves" moved & move_line = l;
+          outcome.valid := true;
+          outcome.res := RES_MSHR;
+        elsif found.mshr_hit then
+          if exists p: prt_t do !old_prt[p].valid end then
+            snapshot(dw, i);
+            add_prt(dw, i, l, at);
+            if MERGE_ON_FREE & beat & found.mshr = m then
+              cover "merge in the cycle its MSHR frees" true;
+              prt[at].filled := true;
+              prt[at].data := fill_data;
+            else
+              prt[at].linked := true;
+              prt[at].mshr := found.mshr;
+            end;
           else
+            outcome.valid := true;
+            outcome.res := RES_MSHR;
+          end;
+        elsif !exists p: prt_t do !old_prt[p].valid end then
+          outcome.valid := true;
+          outcome.res := RES_MSHR;
+        else
+          -- A new MSHR or queue slot leaves the reserved units to the replays that hold them.
+          room := units(old_mshr, old_queue);
+          cover "held replay takes its unit" TOTAL < 4 | MSHRS > 1 | matched & old_hold[dw].res = RES_MSHR;
+          if matched & old_hold[dw].res = RES_MSHR then
+            assert room > 0 "held unit taken by another request";
+          end;
+          blocked := HOLD_UNITS & !(matched & old_hold[dw].res = RES_MSHR)
+                     & room <= holds_of(old_hold) + old_count[RES_MSHR];
+          cover "miss refused for a held unit" LINES < 3 | MSHRS > 1 | blocked & room > 0;
+          placed := false;
+          if (!QUEUE_FIRST | !old_queue[0].valid) & !blocked then
+            for u: mshr_t do
+              if !placed & !old_mshr[u].valid then
+                target := u;
+                placed := true;
+              end;
+            end;
+          end;
+          if placed then
+            assert !(moved & move_to = target) "one MSHR given to two misses in a cycle";
+            cover "miss in the cycle a write to its line is answered"
+              (bresp & old_wtrack[0].line = l) | (aresp & old_atomq[0].line = l);
+            holds := found.holds;
+            if HOLD_SKIPS_ACKED & bresp & old_wtrack[0].line = l & holds > 0 then
+              holds := holds - 1;
+            end;
+            if HOLD_SKIPS_ACKED & aresp & old_atomq[0].line = l & holds > 0 then
+              holds := holds - 1;
+            end;
+            mshr_new := true;
+            mshr[target].valid := true;
+            mshr[target].line := l;
+            mshr[target].hold := holds;
+            mshr[target].ar_sent := false;
+            mshr[target].fence_wait := false;
+            mshr[target].stale := false;
+            mshr[target].behind := false;
+            cover "second MSHR for a line" MSHRS < 2 | found.busy;
+            snapshot(dw, i);
+            add_prt(dw, i, l, at);
             prt[at].linked := true;
-            prt[at].mshr := found.mshr;
+            prt[at].mshr := target;
+          elsif !old_queue[QUEUE - 1].valid & !blocked then
+            cover "miss queued" true;
+            cover "miss queued behind a stale MSHR of its line" TOTAL < 4 | MSHRS > 1 | found.busy;
+            for q: queue_t do
+              if !placed & !queue[q].valid then
+                queue[q].valid := true;
+                queue[q].line := l;
+                queue[q].fence_wait := false;
+                queued_now := true;
+                queue_at := q;
+                placed := true;
+              end;
+            end;
+            snapshot(dw, i);
+            add_prt(dw, i, l, at);
+          else
+            outcome.valid := true;
+            outcome.res := RES_MSHR;
           end;
-        else
-          outcome.kind := RP_REFUSE;
-          outcome.res := RES_MSHR;
         end;
-      elsif !exists p: prt_t do !old_prt[p].valid end then
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_MSHR;
-      else
-        placed := false;
-        if !QUEUE_FIRST | !old_queue[0].valid then
-          for u: mshr_t do
-            if !placed & !old_mshr[u].valid then
-              target := u;
+
+      case ST:
+        if found.busy | found.queued then
+          cover "store refused in the cycle its MSHR frees" beat & found.mshr_hit & found.mshr = m;
+          outcome.valid := true;
+          outcome.res := RES_ORDER;
+        elsif old_wtrack[WTRACK - 1].valid then
+          outcome.valid := true;
+          outcome.res := RES_WTRACK;
+        else
+          evict := true;
+          evict_line := l;
+          placed := false;
+          for t: wtrack_t do
+            if !placed & !wtrack[t].valid then
+              wtrack[t].valid := true;
+              wtrack[t].warp := dw;
+              wtrack[t].op := i;
+              wtrack[t].line := l;
+              wtrack[t].done := false;
+              wtrack[t].fence_wait := false;
+              wt_new := true;
+              wt_at := t;
               placed := true;
             end;
           end;
+          warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
         end;
-        if placed then
-          assert !(moved & move_to = target) "one MSHR given to two misses in a cycle";
-          cover "miss in the cycle a write to its line is answered"
-            (bresp & old_wtrack[0].line = l) | (aresp & old_atomq[0].line = l);
-          holds := found.holds;
-          if HOLD_SKIPS_ACKED & bresp & old_wtrack[0].line = l & holds > 0 then
-            holds := holds - 1;
-          end;
-          if HOLD_SKIPS_ACKED & aresp & old_atomq[0].line = l & holds > 0 then
-            holds := holds - 1;
-          end;
-          mshr[target].valid := true;
-          mshr[target].line := l;
-          mshr[target].hold := holds;
-          mshr[target].ar_sent := false;
-          mshr[target].fence_wait := false;
-          mshr[target].stale := false;
-          mshr[target].behind := false;
-          cover "second MSHR for a line" MSHRS < 2 | found.busy;
-          snapshot(dw, i);
-          add_prt(dw, i, l, at);
-          prt[at].linked := true;
-          prt[at].mshr := target;
-        elsif !old_queue[QUEUE - 1].valid then
-          cover "miss queued" true;
-          cover "miss queued behind a stale MSHR of its line" MSHRS > 1 | found.busy;
-          for q: queue_t do
-            if !placed & !queue[q].valid then
-              queue[q].valid := true;
-              queue[q].line := l;
-              queue[q].fence_wait := false;
-              queued_now := true;
-              queue_at := q;
+
+      case AMO, AMO_AQ:
+        if found.busy | found.queued then
+          outcome.valid := true;
+          outcome.res := RES_ORDER;
+        elsif old_atomq[ATOMQ - 1].valid then
+          -- A full atomic queue holds the request in the decide stage, and the tag stage with it.
+          cover "atomic held for the atomic queue" true;
+          held := true;
+        else
+          evict := true;
+          evict_line := l;
+          placed := false;
+          for a: atomq_t do
+            if !placed & !atomq[a].valid then
+              atomq[a].valid := true;
+              atomq[a].warp := dw;
+              atomq[a].op := i;
+              atomq[a].line := l;
+              atomq[a].aq := (k = AMO_AQ);
+              atomq[a].done := false;
+              atomq[a].fence_wait := false;
+              at_new := true;
+              at_at := a;
               placed := true;
             end;
           end;
           snapshot(dw, i);
-          add_prt(dw, i, l, at);
-        else
-          outcome.kind := RP_REFUSE;
-          outcome.res := RES_MSHR;
+          warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
         end;
-      end;
 
-    case ST:
-      if found.busy | found.queued then
-        cover "store refused in the cycle its MSHR frees" beat & found.mshr_hit & found.mshr = m;
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_ORDER;
-      elsif old_wtrack[WTRACK - 1].valid then
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_WTRACK;
-      else
-        evict := true;
-        evict_line := l;
-        placed := false;
-        for t: wtrack_t do
-          if !placed & !wtrack[t].valid then
-            wtrack[t].valid := true;
-            wtrack[t].warp := dw;
-            wtrack[t].op := i;
-            wtrack[t].line := l;
-            wtrack[t].done := false;
-            wtrack[t].fence_wait := false;
-            wt_new := true;
-            wt_at := t;
-            placed := true;
-          end;
-        end;
-        warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
+      case FENCE:
+        assert !in_flight(dw, ST) & !in_flight(dw, AMO) & !in_flight(dw, AMO_AQ)
+          "FENCE reached the L1D with writes of its warp in flight";
       end;
-
-    case AMO, AMO_AQ:
-      if found.busy | found.queued then
-        outcome.kind := RP_REFUSE;
-        outcome.res := RES_ORDER;
-      elsif old_atomq[ATOMQ - 1].valid then
-        -- A full atomic queue holds the request in the decide stage, and the tag stage with it.
-        cover "atomic held for the atomic queue" true;
-        held := true;
-      else
-        evict := true;
-        evict_line := l;
-        placed := false;
-        for a: atomq_t do
-          if !placed & !atomq[a].valid then
-            atomq[a].valid := true;
-            atomq[a].warp := dw;
-            atomq[a].op := i;
-            atomq[a].line := l;
-            atomq[a].aq := (k = AMO_AQ);
-            atomq[a].done := false;
-            atomq[a].fence_wait := false;
-            at_new := true;
-            at_at := a;
-            placed := true;
-          end;
-        end;
-        snapshot(dw, i);
-        warp[dw].wpend[l] := warp[dw].wpend[l] + 1;
-      end;
-
-    case FENCE:
-      assert !in_flight(dw, ST) & !in_flight(dw, AMO) & !in_flight(dw, AMO_AQ)
-        "FENCE reached the L1D with writes of its warp in flight";
     end;
 
     if held then
       undefine outcome;
-    elsif outcome.kind = RP_ACCEPT then
+    elsif !outcome.valid then
+      for x: op_t do
+        if x < i then
+          assert accepted(dw, x) "accepted while an older instruction of its warp is unaccepted";
+        end;
+      end;
       warp[dw].ops[i].st := OP_ACCEPTED;
+      undefine warp[dw].ops[i].at;
+      warp[dw].oldest := warp[dw].oldest + 1;
       if k = LD & found.hit then
         retire(dw, i);
       end;
-      report[dw] := outcome;
     else
-      -- refuse_seq is the wake sum before this cycle, so this cycle's frees make it stale
-      outcome.stale := wake[outcome.res] > 0;
-      report[dw] := outcome;
+      outcome.warp := dw;
+      outcome.op := i;
+      report := outcome;
+      warp[dw].ops[i].at := AT_REFUSED;
+
+      -- The LSU records the warp as the youngest waiter on the resource.
+      if outcome.res != RES_BEHIND then
+        assert !exists x: rank_t do x < waiters & waitq[x] = dw end "two waiters of one warp";
+        waitq[waiters] := dw;
+        waiters := waiters + 1;
+        wait_res[dw] := outcome.res;
+        wait_op[dw] := i;
+        joined := true;
+      end;
+    end;
+
+    -- A hold ends when its request is decided, whatever the outcome. A replay that takes no
+    -- entry of the resource it was woken for passes the wake to the next waiter.
+    if matched & !held then
+      took := !outcome.valid
+              & ((old_hold[dw].res = RES_MSHR & (mshr_new | queued_now))
+                 | (old_hold[dw].res = RES_WTRACK & wt_new)
+                 | (old_hold[dw].res = RES_PORT & at_new));
+      cover "woken replay refused again" outcome.valid;
+      cover "woken replay takes no entry of its resource" !outcome.valid & !took;
+      if PASS_UNUSED_WAKE & !took then
+        wake[old_hold[dw].res] := wake[old_hold[dw].res] + 1;
+      end;
+      hold[dw].valid := false;
+      undefine hold[dw].op;
+      undefine hold[dw].res;
     end;
   end;
 
@@ -1098,7 +1367,7 @@ begin
   end;
 
   -- A FENCE goes into the fence queue ahead of an aq fence of the same cycle.
-  if old_decide.valid & !held & k = FENCE then
+  if old_decide.valid & !held & k = FENCE & !outcome.valid then
     queue_fence(dw, i);
   end;
   if fence_now then
@@ -1109,76 +1378,132 @@ begin
   if held then
     decide := old_decide;
   elsif enter then
+    e := collected(w);
+    cover "two instructions of a warp in the tag and decide stages"
+      INFLIGHT < 2 | old_decide.valid & old_decide.warp = w;
     decide.valid := true;
     decide.warp := w;
-    if FORWARD_TO_DECIDE | warp[w].ops[warp[w].next].kind = FENCE then
+    decide.op := e;
+    if FORWARD_TO_DECIDE | warp[w].ops[e].kind = FENCE then
       undefine decide.found;
     else
-      look_up(warp[w].ops[warp[w].next].line, old_cache, old_mshr, old_queue, old_wtrack,
-              old_atomq, found);
+      look_up(warp[w].ops[e].line, old_cache, old_mshr, old_queue, old_wtrack, old_atomq,
+              found);
       decide.found := found;
     end;
-    warp[w].mem := MI_PIPE;
+    warp[w].ops[e].at := AT_PIPE;
   else
     decide.valid := false;
     undefine decide.warp;
+    undefine decide.op;
     undefine decide.found;
   end;
 
-  -- SCHEDULER
-  -- Waiters are woken oldest first, then a refusal arriving in this cycle joins as the
-  -- youngest and is woken if the cycle's frees of its resource reach it.
-  for res: res_t do
-    count[res] := 0;
-  end;
-  for x: rank_t do
-    if x < waiters then
-      v := warp[waitq[x]].res;
-      if (ORDER_WAKES_ALL & v = RES_ORDER & wake[RES_ORDER] > 0) | count[v] < wake[v] then
-        warp[waitq[x]].mem := MI_WOKEN;
-      end;
-      count[v] := count[v] + 1;
-    end;
-  end;
-
+  -- DROPS
+  -- An aborting warp's entries and arriving refusals are dropped. The LSU hears of a drop in
+  -- its cycle and clears the warp's waiter record before that cycle's wake-up.
+  -- The covers stand outside the abort branch so that a run without aborts can pass them.
   for u: warp_t do
-    if old_report[u].kind != RP_NONE then
-      assert warp[u].mem = MI_PIPE "report for a warp with no request";
-      if old_report[u].kind = RP_ACCEPT then
-        warp[u].next := warp[u].next + 1;
-        warp[u].mem := MI_IDLE;
-      else
-        v := old_report[u].res;
-        if old_report[u].stale
-           | (ARRIVAL_SEES_WAKE
-              & ((ORDER_WAKES_ALL & v = RES_ORDER & wake[RES_ORDER] > 0)
-                 | count[v] < wake[v])) then
-          cover "refusal woken at arrival" !old_report[u].stale;
-          warp[u].mem := MI_WOKEN;
-        else
-          warp[u].mem := MI_WAIT;
-          warp[u].res := v;
-          waitq[waiters] := u;
-          waiters := waiters + 1;
+    for x: op_t do
+      dropping := warp[u].abort
+                  & (is_entry(u, x) | (old_report.valid & old_report.warp = u & old_report.op = x));
+      cover "abort drops a replay entry" ABORTS = 0 | dropping & is_entry(u, x);
+      cover "refusal dropped at its arrival" ABORTS = 0 | dropping & !is_entry(u, x);
+      cover "younger instruction dropped behind a dropped one"
+        ABORTS = 0 | dropping & exists y: op_t do y < x & warp[u].ops[y].st = OP_DROPPED end;
+      cover "woken entry dropped" ABORTS = 0 | dropping & hold[u].valid & hold[u].op = x;
+      if dropping then
+        drop(u, x);
+        if hold[u].valid & hold[u].op = x then
+          if PASS_UNUSED_WAKE then
+            wake[hold[u].res] := wake[hold[u].res] + 1;
+          end;
+          hold[u].valid := false;
+          undefine hold[u].op;
+          undefine hold[u].res;
+        end;
+        if DROP_ENDS_WAIT then
+          remove_waiter(u);
         end;
       end;
     end;
   end;
 
-  j := 0;
-  while j < waiters do
-    if warp[waitq[j]].mem = MI_WOKEN then
-      undefine warp[waitq[j]].res;
-      for x: rank_t do
-        if x >= j & x < waiters - 1 then waitq[x] := waitq[x + 1]; end;
+  -- LSU WAKE-UP
+  -- Last cycle's frees wake the oldest waiters of their resource, with a refusal decided in
+  -- this cycle as the youngest. A woken MSHR waiter holds a unit from the next cycle.
+  for res: res_t do
+    count[res] := 0;
+  end;
+  for x: rank_t do
+    if x < waiters then
+      waiter := waitq[x];
+      v := wait_res[waiter];
+      if (REFUSAL_JOINS_WAKE | !(joined & waiter = dw))
+         & ((ORDER_WAKES_ALL & v = RES_ORDER & old_count[RES_ORDER] > 0)
+            | count[v] < old_count[v]) then
+        cover "refusal woken in its decision cycle" joined & waiter = dw;
+        wake_sig[waiter] := true;
+        if !(ORDER_WAKES_ALL & v = RES_ORDER) then
+          hold[waiter].valid := true;
+          hold[waiter].op := wait_op[waiter];
+          hold[waiter].res := v;
+        end;
       end;
-      undefine waitq[waiters - 1];
-      waiters := waiters - 1;
-    else
-      j := j + 1;
+      count[v] := count[v] + 1;
+    end;
+  end;
+  for u: warp_t do
+    if wake_sig[u] then remove_waiter(u); end;
+  end;
+  wake_count := wake;
+
+  -- REPLAY ENTRIES
+  -- wake[l] and a refusal reach the scheduler a cycle after the LSU's decision. A WAIT_BEHIND
+  -- entry is woken once its number is the oldest unaccepted one at the start of a cycle.
+  for u: warp_t do
+    if old_wake_sig[u] & !warp[u].abort then
+      assert exists x: op_t do
+               warp[u].ops[x].st = OP_ISSUED
+               & (warp[u].ops[x].at = AT_WAIT
+                  | (warp[u].ops[x].at = AT_REFUSED & old_report.valid & old_report.warp = u
+                     & old_report.res != RES_BEHIND))
+             end
+        "wake for a warp with no waiting entry";
+    end;
+    for x: op_t do
+      cover "behind entry woken after the acceptance before it"
+        INFLIGHT < 2
+        | warp[u].ops[x].st = OP_ISSUED & warp[u].ops[x].at = AT_BEHIND & x = old_oldest[u];
+      if warp[u].ops[x].st = OP_ISSUED then
+        if warp[u].ops[x].at = AT_WAIT & old_wake_sig[u] then
+          warp[u].ops[x].at := AT_WOKEN;
+        elsif warp[u].ops[x].at = AT_BEHIND & x = old_oldest[u] then
+          warp[u].ops[x].at := AT_WOKEN;
+        end;
+      end;
     end;
   end;
 
+  if old_report.valid & !warp[old_report.warp].abort then
+    waiter := old_report.warp;
+    entry := old_report.op;
+    alias o: warp[waiter].ops[entry] do
+      assert o.st = OP_ISSUED & o.at = AT_REFUSED "refusal for an instruction that was not refused";
+      if old_report.res = RES_BEHIND then
+        if !BEHIND_WAITS_OLDEST | entry = old_oldest[waiter] then
+            o.at := AT_WOKEN;
+        else
+          o.at := AT_BEHIND;
+        end;
+      elsif old_wake_sig[waiter] then
+        cover "refusal woken at its arrival" true;
+        o.at := AT_WOKEN;
+      else
+        o.at := AT_WAIT;
+      end;
+    end;
+  end;
 end;
 
 -- Each input that is absent has its own rule, so that a cycle without it is explored once.
@@ -1189,7 +1514,7 @@ end;
 
 ruleset w: warp_t; m: mshr_t; bresp: boolean; aresp: boolean do
   rule "cycle with request and R"
-    can_clock(bresp, aresp) & warp[w].mem = MI_ISSUED & r[m].valid
+    can_clock(bresp, aresp) & collected(w) < OPS & r[m].valid
   ==>
   begin
     clock(w, true, m, true, bresp, aresp);
@@ -1198,7 +1523,7 @@ end;
 
 ruleset w: warp_t; bresp: boolean; aresp: boolean do
   rule "cycle with request"
-    can_clock(bresp, aresp) & warp[w].mem = MI_ISSUED
+    can_clock(bresp, aresp) & collected(w) < OPS
   ==>
   var done: boolean;
   begin
@@ -1335,7 +1660,7 @@ invariant "no fresh MSHR holds data older than an invalidation"
     (mshr[x].valid & !mshr[x].stale) -> !mshr[x].behind
   end;
 
-cover "stale MSHR with data older than its invalidation"
+cover "stale MSHR with data older than its invalidation" EXTERNAL = 0 |
   exists x: mshr_t do mshr[x].valid & mshr[x].behind end;
 
 -- The fence that marks an MSHR stale has waited for the older stale MSHRs, so the L1D keeps
@@ -1360,7 +1685,52 @@ invariant "pending requests wait on the miss of their own line"
        | (!prt[p].linked & line_queued(prt[p].line))
   end;
 
-invariant "every waiting request is in the queue of waiters once"
-  forall x: warp_t do
-    (warp[x].mem = MI_WAIT) = (exists y: rank_t do y < waiters & waitq[y] = x end)
+-- ORDER AND REPLAY
+invariant "no instruction is accepted while an older one of its warp is unaccepted"
+  forall w: warp_t do forall i: op_t do forall j: op_t do
+    (i < j & accepted(w, j)) -> accepted(w, i)
+  end end end;
+
+invariant "a warp's acceptances follow its issue sequence"
+  forall w: warp_t do forall i: op_t do
+    accepted(w, i) = (i < warp[w].oldest)
+  end end;
+
+invariant "only the oldest unaccepted instruction waits on an L1D resource"
+  forall w: warp_t do forall i: op_t do
+    (warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT) -> i = warp[w].oldest
+  end end;
+
+invariant "a warp has at most one woken entry"
+  forall w: warp_t do forall i: op_t do forall j: op_t do
+    (i != j & warp[w].ops[i].st = OP_ISSUED & warp[w].ops[j].st = OP_ISSUED)
+    -> !(warp[w].ops[i].at = AT_WOKEN & warp[w].ops[j].at = AT_WOKEN)
+  end end end;
+
+invariant "every waiter record is for a waiting instruction"
+  forall y: rank_t do
+    y < waiters
+    -> warp[waitq[y]].ops[wait_op[waitq[y]]].st = OP_ISSUED
+       & (warp[waitq[y]].ops[wait_op[waitq[y]]].at = AT_REFUSED
+          | warp[waitq[y]].ops[wait_op[waitq[y]]].at = AT_WAIT)
   end;
+
+invariant "every waiting entry has a waiter record or a wake on its way"
+  forall w: warp_t do forall i: op_t do
+    (warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT)
+    -> wake_sig[w] | exists y: rank_t do y < waiters & waitq[y] = w end
+  end end;
+
+-- HELD UNITS
+invariant "every hold belongs to its warp's replay"
+  forall w: warp_t do
+    hold[w].valid
+    -> hold[w].op = warp[w].oldest
+       & warp[w].ops[hold[w].op].st = OP_ISSUED
+       & (warp[w].ops[hold[w].op].at = AT_REFUSED | warp[w].ops[hold[w].op].at = AT_WOKEN
+          | warp[w].ops[hold[w].op].at = AT_COLLECT | warp[w].ops[hold[w].op].at = AT_PIPE
+          | (warp[w].ops[hold[w].op].at = AT_WAIT & wake_sig[w]))
+  end;
+
+invariant "a held unit is free for its replay"
+  holds_of(hold) <= units(mshr, queue);
