@@ -90,6 +90,11 @@ load misses are done, and a FENCE waits for an empty warp. An issued or replayed
 waits in its collector unit, and the warp's oldest one there enters the tag stage. The
 instruction number is the index of the instruction in the warp's sequence, so it never wraps.
 
+A refusal becomes a replay entry of its warp, which waits behind an older instruction or on an
+L1D resource until it is woken, and a woken entry replays between cycles. The abort of a warp
+may rise between cycles while the warp has an unaccepted instruction (``ABORTS`` warps in all),
+and it stays high.
+
 In each cycle the model does the following, reading every table as it stood at the start of the
 cycle:
 
@@ -212,10 +217,12 @@ a woken replay refused again and one that takes no entry of its resource, a repl
 held unit, a fresh miss refused because the free units are held, an entry dropped, a refusal
 dropped at its arrival, an instruction dropped behind a dropped one and a woken entry dropped.
 A cover that a configuration cannot reach by its sizes is written so that it is hit trivially
-there (for example at ``ABORTS: 0`` or at two lines), and the table below shows which
-configuration reaches it. A ``WAIT_BEHIND`` entry woken at its arrival needs an acceptance at
-the check stage in the cycle of the refusal, and the model has no check-stage hand-over except
-the FENCE, which is never refused behind, so that case is not reached.
+there (for example at ``ABORTS: 0`` or at two lines). The abort covers are reached in the abort
+configuration, the held-unit covers in the three-line configuration (a replay taking its held
+unit also at the default size), and the others at the default size. A ``WAIT_BEHIND`` entry
+woken at its arrival needs an acceptance at the check stage in the cycle of the refusal, and
+the model has no check-stage hand-over except the FENCE, which is never refused behind, so that
+case is not reached.
 
 Sizes and results
 -----------------
@@ -242,35 +249,35 @@ configuration is the one in the files, with one write by another core and no abo
      - 1, 1, 3
      - 2 per warp
      - 1,575,440
-     - 46 s
+     - 58 s
      - 164 MB
    * - Message, two MSHRs
      - 3
      - 2, 1, 3
      - 2 per warp
      - 1,746,637
-     - 92 s
+     - 89 s
      - 176 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
      - 1,147,065
-     - 113 s
+     - 142 s
      - 107 MB
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 1, 3
      - 3 in all
      - 339,263
-     - 40 s
+     - 31 s
      - 33 MB
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 1, 3
      - 2 per warp
      - 341,401
-     - 39 s
+     - 30 s
      - 33 MB
    * - Pipeline, two MSHRs (``MSHRS: 2``, ``LINES: 3``, ``PRT: 4``, ``INFLIGHT: 1``)
      - 3
@@ -281,24 +288,26 @@ configuration is the one in the files, with one write by another core and no abo
      - 232 MB
 
 All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
-reach by its sizes is hit trivially there, as said above. The pipeline model with two MSHRs ran
-past five minutes, so it was cut to one instruction in flight per warp (``INFLIGHT: 1``) and
-left out of ``make model``. That run found no error, but the two covers of held units, which
-need three lines at one MSHR, were not hit. They were then made trivial at two MSHRs, and the
-run was not repeated. The pipeline's abort configuration has three instructions in all,
-because four with an abort did not finish within five minutes (over 3.3 million states), and
-the three-line configuration has no write by another core, because with one it did not finish
-within five minutes (over 1.2 million states). A fresh miss refused because the free units
-are held needs three lines and four loads, so only the three-line run reaches it.
+reach by its sizes is hit trivially there, as said above. The pipeline model with two MSHRs
+was run with one instruction in flight per warp (``INFLIGHT: 1``) and still took more than five
+minutes, so it is left out of ``make model``. That run found no error, but the two covers of
+held units, which need three lines at one MSHR, were not hit. They were then made trivial at
+two MSHRs, and the run was not repeated. The pipeline's abort configuration has three
+instructions in all, because at four the abort run had explored 3.3 million states in more than
+five minutes when it stopped on trace O. The three-line configuration has no write by another
+core, because with one it had explored 1.2 million states after three and a half minutes with
+its queue of unexplored states still growing, and it was stopped. A fresh miss refused because
+the free units are held needs three lines and four loads, so only the three-line run reaches
+it.
 
 The message model has not changed, and its state counts are those given before. The times are
 those of one ``make model JOBS=2`` run, with two checker threads on an 8-thread machine shared
 with other jobs, so they vary between runs. The memory figures come from separate runs of the
-same configurations under ``/usr/bin/time``, and for the message model from the earlier runs. Without the stale MSHR's AR hold (``HOLD_AR_FOR_STALE: false``)
-the message model with two MSHRs stops on trace M after 1,491,712 states (69 s with one
-checker thread, measured on the earlier models). The two-MSHR configurations set
-``MSHRS: 2``, and in the pipeline model also ``LINES: 3`` and ``PRT: 4``, because with two
-lines and two MSHRs no miss is ever queued.
+same configurations under ``/usr/bin/time``, and for the message model from the earlier runs.
+Without the stale MSHR's AR hold (``HOLD_AR_FOR_STALE: false``) the message model with two
+MSHRs stops on trace M after 1,491,712 states (69 s with one checker thread, measured on the
+earlier models). The two-MSHR configurations set ``MSHRS: 2``, and in the pipeline model also
+``LINES: 3`` and ``PRT: 4``, because with two lines and two MSHRs no miss is ever queued.
 
 Each run was made with these commands, from the repository root:
 
@@ -312,8 +321,8 @@ Each run was made with these commands, from the repository root:
 
 The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
 changing the constants with ``sed`` in a copy of the model in the build folder, checks that
-each ``sed`` changed the expected number of lines, and then runs every configuration. It took 8.5 minutes in all at a load average of about 17, 330 s of it checking and the rest
-compiling.
+each ``sed`` changed the expected number of lines, and then runs every configuration. It took
+9 minutes in all at a load average of about 17, 350 s of it checking and the rest compiling.
 Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
 every cover is hit.
 
@@ -325,14 +334,17 @@ Rules checked by removal
 ------------------------
 
 Each rule below is a switch in a model. With the switch off, the checker should fail, so that
-no rule is left unchecked and no property passes vacuously. The rules up to the stale MSHR's
-AR hold were run on the models with stale MSHRs and one instruction per warp, at the default
-sizes and with one checker thread, and each failure came within 90 seconds. They have not been
-run again on the pipeline model with several instructions per warp. The order and replay
-rules, from ``ORDER_CHECK`` on, were run on the present pipeline model with one checker thread,
-in the configuration named in the table, and each failed within 45 seconds. The first failure
-found depends on the order in which the threads of the checker explore, so a run may report
-another symptom of the same fault.
+no rule is left unchecked and no property passes vacuously. The rules up to the stale MSHR's AR
+hold were run on the models with stale MSHRs and one instruction per warp, at the default sizes
+and with one checker thread, and each failure came within 90 seconds. On the present pipeline
+model, with several instructions per warp, ``FORWARD_TO_DECIDE``, ``MERGE_ON_FREE``,
+``HOLD_SKIPS_ACKED`` and ``STALE_ON_INVALIDATE`` were run again at the default size with one
+checker thread and fail with the same symptoms within 65 seconds, while ``ORDER_WAKES_ALL`` no
+longer fails (see below). The pipeline's ``HOLD_AR_FOR_STALE`` was not run again. The order and
+replay rules, from ``ORDER_CHECK`` on, were run on the present pipeline model with one checker
+thread, in the configuration named in the table, and each failed within 45 seconds. The first
+failure found depends on the order in which the threads of the checker explore, so a run may
+report another symptom of the same fault.
 
 .. list-table::
    :header-rows: 1
@@ -356,7 +368,7 @@ another symptom of the same fault.
      - Message
      - A load hits its line before its thread's store reached memory
    * - Order waiters are all woken by an MSHR free
-     - Both
+     - Message, and the pipeline model with one instruction per warp
      - Deadlock (trace A)
    * - MSHRs open at an invalidation are stale
      - Both
@@ -400,8 +412,14 @@ another symptom of the same fault.
      - Pipeline, abort
      - Deadlock (trace N)
 
-Three switches no longer fail when turned off at the default size, and are kept because the
-RTL has all three rules:
+Four switches no longer fail when turned off at the default size, and are kept because the
+RTL has all of these rules:
+
+- ``ORDER_WAKES_ALL`` of the pipeline model (each MSHR free wakes every order waiter). With it
+  off the present model passes (1,222,679 states), because an order waiter woken alone passes
+  its wake on once its replay is decided (``PASS_UNUSED_WAKE``), so order waiters are woken one
+  after another and trace A cannot arise. The message model, which has no such rule, still
+  needs the switch.
 
 - ``QUEUE_FIRST`` (the queue head takes any free MSHR before a new miss). Its failure, trace H,
   needs a third line, and the default pipeline configuration has two. With three lines and the

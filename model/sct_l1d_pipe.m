@@ -1144,7 +1144,8 @@ begin
         else
           -- A new MSHR or queue slot leaves the reserved units to the replays that hold them.
           room := units(old_mshr, old_queue);
-          cover "held replay takes its unit" TOTAL < 4 | MSHRS > 1 | matched & old_hold[dw].res = RES_MSHR;
+          cover "held replay takes its unit"
+            TOTAL < 4 | MSHRS > 1 | matched & old_hold[dw].res = RES_MSHR;
           if matched & old_hold[dw].res = RES_MSHR then
             assert room > 0 "held unit taken by another request";
           end;
