@@ -21,13 +21,13 @@ stale MSHR of its line lacks data, both models have that rule, and the two-MSHR
 configurations pass.
 
 The memory-instruction flow then changed. A warp may have up to four memory instructions
-between issue and acceptance, numbered in issue order, and the LSU refuses a request that is not
-its warp's oldest unaccepted one. The pipeline model now has that flow, with the replay entries
-of each warp, the hold of a freed MSHR or queue slot for the replay it woke, and aborts. It
-found that a wake given to an entry that an abort then drops is lost, so that a waiter of
-another CTA can wait for good (traces N and O). The model passes with a rule that hands such a
-wake to the next waiter. The message model still has the earlier flow of one memory
-instruction per warp.
+between issue and acceptance, numbered in issue order, and the LSU refuses a request that is
+not its warp's oldest unaccepted one. The pipeline model now has that flow, with the replay
+entries of each warp, the hold of a freed MSHR or queue slot for the replay it woke, and
+aborts. It found that a wake given to an entry that an abort then drops is lost, so that a
+waiter of another CTA can wait for good (traces N and O). The model passes with a rule that
+hands such a wake to the next waiter, and the microarchitecture notes now have that rule. The
+message model still has the earlier flow of one memory instruction per warp.
 
 Message model
 -------------
@@ -500,40 +500,39 @@ of other warps holds as written.
 - A line request's acceptance reaches the scheduler no later than its first writeback. In the
   pipeline model it reaches it in its decision cycle.
 
-The flow with several memory instructions per warp left these points open, and the pipeline
-model settles them as follows. The first is a fault of the microarchitecture notes, and the
-others are readings of them.
+The flow with several memory instructions per warp, as first written, left these points open,
+and the pipeline model settles them as follows. The first was a fault of the microarchitecture
+notes. It and the drop, hold count and allocation points below are now in the notes (Launch and
+abort, Held resources), in the form the model has. The others are readings of the notes.
 
 - A woken entry that is dropped, or whose replay is decided without taking an entry of the
   resource it was woken for, passes its wake on. The LSU keeps, per warp, the resource that
   woke its oldest instruction until that instruction's replay is decided or its entry is
   dropped, and then counts one free of that resource in the next cycle's wake-up unless the
   replay took an entry of it (a new MSHR or queue slot, a write-tracker entry, an atomic
-  entry). For ``WAIT_MSHR`` this record is the hold. Without the rule the checker finds traces
-  N and O (``PASS_UNUSED_WAKE``). ``WAIT_ORDER`` wakes every waiter, so it keeps no record.
+  entry). For ``WAIT_MSHR`` this record is the hold, and its unit stays reserved through the
+  cycle of the count. Without the rule the checker finds traces N and O
+  (``PASS_UNUSED_WAKE``). ``WAIT_ORDER`` wakes every waiter, so it keeps no record.
+- A drop clears the warp's LSU waiter record in its own cycle, ahead of that cycle's wake-up,
+  so a count is never given to a dropped waiter (``DROP_ENDS_WAIT``). A hold ends at the drop
+  of its entry.
+- A drop names its instruction, as ``drop[l][m]`` does by its number modulo 4.
+- The L1D sees the LSU's holds directly, where the notes send their number on ``held_count``.
+- An MSHR or queue slot freed in a cycle can be allocated from the next cycle, the cycle in
+  which it is reported and reserved. The decide stage reads the tables as the previous cycle
+  left them, so this holds by construction.
 - The order check is made at the decide stage, against the oldest-unaccepted count at the start
   of the cycle. The model decides one request per cycle, so the count already includes every
   earlier decision.
 - The LSU stages between the staging register and the request stage are left out. An instruction
   enters the tag stage from its collector unit, the warp's oldest collected instruction first,
   which is the staging register's pick.
-- The L1D sees the LSU's holds directly. The notes do not say how the L1D learns which waiters
-  a count woke, or that a hold ended by a drop (R-5 of the design review of the change).
-- A drop clears the warp's LSU waiter record in its own cycle, ahead of that cycle's wake-up,
-  so a count is never given to a dropped waiter (``DROP_ENDS_WAIT``, also R-5). A hold ends
-  at the drop of its entry, as the notes say.
-- A drop names its instruction. The notes give ``drop[l]`` as a strobe per entry, which does not
-  say which instruction was dropped (R-1), and the model leaves that signal out.
-- The interface definitions that came with the change already carry ``drop`` per warp and
-  number modulo 4 (``sct_lsu_evt_if``) and a count of held allocations from the LSU to the L1D
-  (``held_count`` of ``sct_dmem_if``), which agree with the two points above. The
-  microarchitecture notes do not describe them yet.
-- An MSHR or queue slot freed in a cycle can be allocated from the next cycle, the cycle in
-  which it is reported and reserved (R-6). The decide stage reads the tables as the previous
-  cycle left them, so this holds by construction.
 - A hold starts in the cycle after its waiter is woken, and the units reported in a cycle are
   reserved as a whole in that cycle. A woken waiter on ``WAIT_MSHR`` holds a unit even when its
   refusal was for a full pending-request table or a queued miss of its line, which need none.
+- A warp may issue while a refusal of its own is on the way to the scheduler. The notes now
+  also hold issue in the cycle in which such a refusal arrives, so the model explores more
+  orders than the design allows there.
 
 Two points are left to the RTL. The fill buffer must hold a line until every request merged
 into it has been written back, because R data cannot be held back. The models give each
@@ -888,8 +887,9 @@ N. A woken entry dropped by an abort takes its wake with it.
    5. Warp 1 waits on ``WAIT_WTRACK`` with the write tracker empty and no write outstanding, so
       no count will wake it. The checker reports a deadlock.
 
-   This is a fault of the microarchitecture notes (Abort and launch, Refusal, replay and
-   wake-up), which let an abort drop a woken entry but give its wake to no one. The same
+   This was a fault of the microarchitecture notes (Abort and launch, Refusal, replay and
+   wake-up), which let an abort drop a woken entry but gave its wake to no one. The notes now
+   give the wake back (Held resources). The same
    happens on ``WAIT_MSHR`` and ``WAIT_PORT``. It was found first at four instructions with
    an abort and two checker threads, and the steps above are the shortest trace, from the
    abort configuration without ``PASS_UNUSED_WAKE`` and one thread.
@@ -929,16 +929,17 @@ What the models leave out
   order check, replay entries, holds and aborts are checked by the pipeline model alone.
 - Shared memory, LR and SC, and instructions without lanes are not modelled, so the check stage
   hands over nothing but FENCEs, which issue only into an empty warp and are never refused
-  behind. Two acceptances of one warp in one cycle (R-2 of the design review of the change)
-  and a ``WAIT_BEHIND`` entry woken at its arrival are not reached.
+  behind. The acceptance of a check-stage hand-over, which the notes now report when the
+  instruction passes the request stage, and a ``WAIT_BEHIND`` entry woken at its arrival are
+  not reached.
 - A warp has at most two instructions (``OPS: 2``), so the issue limit of four unaccepted
   instructions never binds, and the 3-bit instruction number and its wrap are not modelled.
 - At most one warp aborts, only while it has an unaccepted instruction, and its slot is not
   launched again. The abort runs at three instructions in all (``TOTAL: 3``), because four with
   an abort ran past five minutes.
-- The drop signal is modelled by instruction, not as the strobe of the notes (R-1), and the
-  L1D reads the LSU's holds directly (R-5). The LSU's per-number records of load table entries,
-  atomic slots and store error masks (R-3, R-4) are not modelled.
+- The L1D reads the LSU's holds directly, not through ``held_count``. The LSU's per-number
+  records of load table entries, atomic slots and store error masks, and the size of the load
+  table, are not modelled.
 - R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
   to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
 - The fill buffer answers every filled request in the cycle after its fill. Its rate of one

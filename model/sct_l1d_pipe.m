@@ -30,8 +30,7 @@ const
   HOLD_AR_FOR_STALE: true;     -- an AR waits while a stale MSHR of its line lacks data
 
   -- ORDER AND REPLAY RULES
-  -- DROP_ENDS_WAIT and PASS_UNUSED_WAKE are not in the microarchitecture notes. Without the
-  -- second an abort can lose a wake and leave a waiter of another warp asleep.
+  -- Without PASS_UNUSED_WAKE an abort can lose a wake and leave a waiter of another warp asleep.
   ORDER_CHECK: true;           -- a request goes to the L1D only as its warp's oldest unaccepted
   BEHIND_WAITS_OLDEST: true;   -- a WAIT_BEHIND entry waits until its number is the oldest
   HOLD_UNITS: true;            -- a woken MSHR waiter holds an allocation unit for its replay
