@@ -249,35 +249,35 @@ configuration is the one in the files, with one write by another core and no abo
      - 1, 1, 3
      - 2 per warp
      - 1,575,440
-     - 58 s
+     - 42 s
      - 164 MB
    * - Message, two MSHRs
      - 3
      - 2, 1, 3
      - 2 per warp
      - 1,746,637
-     - 89 s
+     - 58 s
      - 176 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
      - 1,147,065
-     - 142 s
+     - 98 s
      - 107 MB
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 1, 3
      - 3 in all
      - 339,263
-     - 31 s
+     - 21 s
      - 33 MB
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 1, 3
      - 2 per warp
      - 341,401
-     - 30 s
+     - 23 s
      - 33 MB
    * - Pipeline, two MSHRs (``MSHRS: 2``, ``LINES: 3``, ``PRT: 4``, ``INFLIGHT: 1``)
      - 3
@@ -322,7 +322,7 @@ Each run was made with these commands, from the repository root:
 The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
 changing the constants with ``sed`` in a copy of the model in the build folder, checks that
 each ``sed`` changed the expected number of lines, and then runs every configuration. It took
-9 minutes in all at a load average of about 17, 350 s of it checking and the rest compiling.
+7 minutes in all at a load average of 13 to 17, 242 s of it checking and the rest compiling.
 Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
 every cover is hit.
 
@@ -888,11 +888,11 @@ N. A woken entry dropped by an abort takes its wake with it.
       no count will wake it. The checker reports a deadlock.
 
    This was a fault of the microarchitecture notes (Abort and launch, Refusal, replay and
-   wake-up), which let an abort drop a woken entry but gave its wake to no one. The notes now
-   give the wake back (Held resources). The same
-   happens on ``WAIT_MSHR`` and ``WAIT_PORT``. It was found first at four instructions with
-   an abort and two checker threads, and the steps above are the shortest trace, from the
-   abort configuration without ``PASS_UNUSED_WAKE`` and one thread.
+   wake-up), which let an abort drop a woken entry but gave its wake to no one. The same
+   happens on ``WAIT_MSHR`` and ``WAIT_PORT``. The notes now give the wake back (Held
+   resources). It was found first at four instructions with an abort and two checker threads,
+   and the steps above are the shortest trace, from the abort configuration without
+   ``PASS_UNUSED_WAKE`` and one thread.
 
 O. A woken replay refused for another resource, then dropped, loses its wake.
 
@@ -906,8 +906,9 @@ O. A woken replay refused for another resource, then dropped, loses its wake.
    4. Warp 0's abort rises, and the refusal is dropped at its arrival.
    5. Warp 1's store waits on ``WAIT_WTRACK`` with the tracker empty, as in trace N.
 
-   Found with a rule that passed the wake on only when a woken entry was dropped, so passing it
-   on at the drop alone is not enough. With the rule settled above (the wake is passed on at
+   Found at four instructions with an abort and two checker threads, with a rule that passed
+   the wake on only when a woken entry was dropped, so passing it on at the drop alone is not
+   enough. With the rule settled above (the wake is passed on at
    the decision of the replay too) the abort configuration passes. Without an abort the
    wake comes back when the replay is accepted later, so both traces need one.
 
