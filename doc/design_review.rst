@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and reported ea
 the case that shows it. A second review of the plan followed later with the same rules, and
 each later change of the architecture (the full-warp LSU input, the divide queue of the integer
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
-collector's bank reads and moves) was reviewed the same way, by a reviewer who had only the requirements and the change. The
+collector's bank reads and moves, packed FP16 and BF16) was reviewed the same way, by a reviewer who had only the requirements and the change. The
 table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -413,6 +413,41 @@ not exist yet says so.
      - low
      - The RTL did not change, because the rule describes it.
      - ``fma_peak`` and ``fma_random`` on both builds, with the new assertions.
+   * - DR-49
+     - Packed FP16 and BF16. An R4 encoding in custom-3 leaves two bits beside rs1, rs2, rs3, rd
+       and rm, but four fused forms in two formats need three, and nothing is left for the
+       other packed operations.
+     - high
+     - R type only. The fused forms accumulate into rd, which decode reads as the third source,
+       so the scoreboard and the write-after-read check cover it.
+     - Decode unit vectors of every packed encoding in both formats and of the illegal
+       encodings around them.
+   * - DR-50
+     - An oracle that rounds the exact value once gives +0 for -0 x 5 + -0 and for 1 x 1 - 1 in
+       round-down, has no answer for infinity x 0 + qNaN, and raises UF for a product that
+       rounds up to the smallest normal number.
+     - high
+     - The oracle takes special cases by the RISC-V rules, zero signs by IEEE 754 and flags from
+       one rounding with tininess after rounding, and is checked against softfloatpy at FP16's
+       parameters before it is used for BF16.
+     - FMA unit vectors for each of these cases in both formats and every rounding mode. Not yet
+       written.
+   * - DR-51
+     - 32 lanes of two elements every two cycles is 32 element operations per cycle per
+       partition, not 64.
+     - medium
+     - Figure corrected.
+     - The FMA busy counter of the top-level tests ``packed_peak`` and ``packed_peak_large``. Not yet
+       written.
+   * - DR-52
+     - SoftFloat built without the RISC-V specialization returns 0x7E01 for sNaN + 1 and 0xFE00
+       for infinity x 0 in FP16, and it has no minimum, maximum or sign injection.
+     - medium
+     - Each run checks its oracle's NaN answers first and fails otherwise. Minimum, maximum and
+       sign injection follow the RISC-V rules as written, with directed vectors on signed zeros
+       and on quiet and signaling NaNs.
+     - The oracle self-check at the start of the FMA unit testbench, and its directed vectors. Not yet
+       written.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -535,6 +535,146 @@ one at a time in increasing lane order, and each lane receives the value before 
 operation. Shared stores and atomics of different warps to one word are performed one
 instruction at a time, each exactly once, in an order that is free.
 
+Packed FP16 and BF16
+--------------------
+
+An f register can hold two 16-bit elements, element 0 in bits 15:0 and element 1 in bits 31:16.
+The elements are either IEEE 754 binary16 (FP16: 5-bit exponent, 10-bit fraction) or bfloat16
+(BF16: 8-bit exponent, 7-bit fraction, the upper half of a binary32). Each packed instruction
+operates on both elements of every active lane, and element e of the result depends only on
+element e of the sources.
+
+The packed instructions use the custom-3 major opcode (1111011), in R type only. Bits 31:27 hold
+the function, bit 26 must be 0, and bit 25 selects the format (0 for FP16, mnemonic suffix
+``.h2``, and 1 for BF16, suffix ``.bf2``). The other fields are placed as in the base formats:
+rs2 in bits 24:20, rs1 in 19:15, rm or a function field in 14:12 and rd in 11:7.
+
+.. list-table:: custom-3: packed FP16 and BF16
+   :header-rows: 1
+
+   * - Instruction
+     - Bits 31:27
+     - Bits 14:12
+     - Operation on element e
+   * - ``fadd.h2 fd, fs1, fs2, rm``
+     - 00000
+     - rm
+     - fd = fs1 + fs2
+   * - ``fsub.h2 fd, fs1, fs2, rm``
+     - 00001
+     - rm
+     - fd = fs1 - fs2
+   * - ``fmul.h2 fd, fs1, fs2, rm``
+     - 00010
+     - rm
+     - fd = fs1 x fs2
+   * - ``fsgnj.h2``, ``fsgnjn.h2``, ``fsgnjx.h2`` ``fd, fs1, fs2``
+     - 00100
+     - 000, 001, 010
+     - sign injection as FSGNJ.S, FSGNJN.S and FSGNJX.S
+   * - ``fmin.h2``, ``fmax.h2`` ``fd, fs1, fs2``
+     - 00101
+     - 000, 001
+     - minimum and maximum as FMIN.S and FMAX.S
+   * - ``fcvt.h2.s fd, fs1, fs2, rm``
+     - 01000
+     - rm
+     - element 0 = fs1 (binary32) rounded, element 1 = fs2 (binary32) rounded
+   * - ``fcvt.s.h2 fd, fs1, k``
+     - 01001
+     - 000
+     - fd (binary32) = element k of fs1, widened exactly; k is the rs2 field, 0 or 1
+   * - ``fle.h2``, ``flt.h2``, ``feq.h2`` ``rd, fs1, fs2``
+     - 10100
+     - 000, 001, 010
+     - bit e of x register rd = fs1 <= fs2, fs1 < fs2, fs1 == fs2; bits 31:2 are 0
+   * - ``fmadd.h2 fd, fs1, fs2, rm``
+     - 11000
+     - rm
+     - fd = (fs1 x fs2) + fd
+   * - ``fmsub.h2 fd, fs1, fs2, rm``
+     - 11001
+     - rm
+     - fd = (fs1 x fs2) - fd
+   * - ``fnmsub.h2 fd, fs1, fs2, rm``
+     - 11010
+     - rm
+     - fd = -(fs1 x fs2) + fd
+   * - ``fnmadd.h2 fd, fs1, fs2, rm``
+     - 11011
+     - rm
+     - fd = -(fs1 x fs2) - fd
+
+The BF16 forms (``fadd.bf2``, ``fcvt.bf2.s``, ``fcvt.s.bf2`` and so on) have bit 25 set and are
+otherwise the same. Every register is an f register except the x destination of the compares.
+The fused forms read fd as their third source, so the scoreboard and the write-after-read check
+treat it as a source as well as the destination. fcvt.s.h2 and fcvt.s.bf2 do not read a
+register through the rs2 field.
+
+Arithmetic
+~~~~~~~~~~
+
+The rules are those of binary32 in the F extension, applied to each element in its own format:
+
+- The fused forms round once. fadd, fsub, fmul and the fused forms round the exact result to the
+  format's precision (11 bits for FP16, 8 for BF16) with the rounding mode of bits 14:12, or frm
+  when they hold 111. All five modes are supported.
+- Subnormal inputs are used as they are, and subnormal results are produced. Tininess is
+  detected after rounding, so UF is raised when the result is inexact and, rounded to the
+  format's precision with an unbounded exponent, is below the smallest normal number (2^-14 for
+  FP16, 2^-126 for BF16).
+- A result above the largest finite number gives infinity or the largest finite number (0x7BFF
+  for FP16, 0x7F7F for BF16) as the rounding mode directs, with OF and NX.
+- A NaN result is the canonical NaN of the format: 0x7E00 for FP16 and 0x7FC0 for BF16. NaN
+  payloads are not passed on.
+- NV is raised for a signaling NaN input, for infinity times zero (also when the addend of a
+  fused form is a quiet NaN) and for the addition of infinities of opposite signs (including
+  the subtraction of infinities of one sign). The result is then the canonical NaN.
+- The sign of a product is the XOR of the signs of its operands, and fmul of a zero gives a zero
+  of that sign. An exact zero sum of two operands of opposite signs is +0, or -0 in round-down
+  (RDN). A sum of two zeros of one sign keeps that sign.
+
+Sign injection, minimum, maximum and compares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Sign injection takes bits 14:0 of the element of fs1 and the sign from the element of fs2
+  (plain, negated or XORed with the sign of fs1). It raises no flag, and NaN payloads pass
+  unchanged.
+- fmin and fmax order -0 below +0. If one element is a NaN the result is the other; if both are
+  NaNs it is the canonical NaN of the format. NV is raised when either element is a signaling
+  NaN.
+- A compare writes 0 for its element when either element is a NaN. feq raises NV only for a
+  signaling NaN, and flt and fle raise NV for any NaN. -0 and +0 are equal.
+
+Conversions
+~~~~~~~~~~~
+
+- fcvt.h2.s and fcvt.bf2.s round each binary32 source to the format with the rounding mode, as
+  the arithmetic rules above, including overflow, subnormal results and UF. A NaN source gives
+  the canonical NaN of the format, with NV when it is a signaling NaN. Infinities and zeros keep
+  their sign.
+- fcvt.s.h2 and fcvt.s.bf2 are exact and raise no flag for numbers. A NaN element gives the
+  binary32 canonical NaN 0x7FC00000, and a signaling NaN element (for example 0x7D00 in FP16 or
+  0x7F81 in BF16) also raises NV. Only element k is converted, and only its flags count.
+
+Flags and illegal encodings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flags raised by both elements of every active lane are ORed into the warp's fflags, as for
+binary32.
+
+These encodings raise cause 1:
+
+- custom-3 with bit 26 set, or with a function value in bits 31:27 not in the table;
+- sign injection with bits 14:12 above 010, fmin and fmax above 001, and the compares above 010;
+- a static rounding mode of 101 or 110, for every instruction that takes rm;
+- fcvt.s.h2 and fcvt.s.bf2 with bits 14:12 other than 000, or an rs2 field above 1.
+
+An instruction that takes rm with the dynamic mode (111) raises cause 1 when it reaches issue
+with frm above 4. A register number at or above R/2 in rd, rs1 or rs2 raises cause 2 as for
+binary32 (for fcvt.s.h2 and fcvt.s.bf2 in rd and rs1 only), and an illegal encoding is reported
+as cause 1 even if it also names a register out of range.
+
 Memory ordering
 ---------------
 

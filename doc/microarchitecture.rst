@@ -206,6 +206,53 @@ about 36 cycles in the divider.
   the divide queue. The cycles in which the divider iterates are not counted, so a cycle in
   which a divide runs and a main-pipe beat is accepted counts once.
 
+Floating-point pipe (``sct_fma``)
+---------------------------------
+
+Each partition has one FMA pipe of 16 lanes, which takes a warp in two beats and holds five
+stages. The whole pipe holds while its joined result waits for the register file. Each lane has
+one binary32 datapath and two 16-bit datapaths (``sct_fma_half``), one per element, which run in
+the same five stages side by side. A packed instruction therefore keeps the rate of one warp
+every two cycles, 32 element operations per cycle, and writes one row like a binary32
+instruction. The scheduler, the collector and the writeback do not see a difference.
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Stage
+     - binary32 datapath
+     - 16-bit datapaths
+   * - 1
+     - unpack, partial products, alignment amount, one-stage results
+     - unpack either format to an 11-bit significand and a signed exponent, 11 x 11 multiply,
+       alignment amount, special cases, sign injection, minimum, maximum and compares
+   * - 2
+     - align the addend, carry-save sum, low part of the add
+     - align the addend, add and subtract both ways, choose by the carry
+   * - 3
+     - carry-select add of the upper parts
+     - leading-zero count
+   * - 4
+     - normalize
+     - normalize, limited at the format's minimum exponent
+   * - 5
+     - round, select the result
+     - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2
+
+Notes on the 16-bit datapaths:
+
+- The exponent path is 12 bits wide, enough for BF16 products and their alignment. BF16
+  significands are placed in the upper 8 bits of the 11-bit significand, so the multiplier,
+  adder and normalizer are shared by both formats and only the rounding position differs.
+- fcvt.h2.s and fcvt.bf2.s place the 24-bit binary32 significand in the sum field at stage 2 and
+  skip the adder, so the conversion is rounded by the same normalizer and rounder.
+- For fcvt.s.h2 and fcvt.s.bf2 the datapath of element 0 receives element k of rs1 and carries it
+  unchanged to stage 5, where it is widened to binary32.
+- The micro-op carries the format in ``imm[0]`` and, for the widening conversions, k in
+  ``imm[1]``. Packed functions have bit 5 of ``func`` set.
+- The lane selects the binary32 result or the two elements (or the compare bits) after stage 5,
+  and ORs the flags of the two elements.
+
 Special function unit (``sct_sfu``)
 -----------------------------------
 
