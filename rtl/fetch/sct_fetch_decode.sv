@@ -1,4 +1,4 @@
-// Instruction decoder for RV32IMAF and the SIMT extension.
+// Instruction decoder for RV32IMAF, the SIMT extension and packed FP16 and BF16.
 module sct_fetch_decode
   import sct_cfg_pkg::*;
   import sct_pkg::*;
@@ -31,6 +31,7 @@ module sct_fetch_decode
   localparam logic [6:0] OPC_JALR = 7'b1100111;
   localparam logic [6:0] OPC_JAL = 7'b1101111;
   localparam logic [6:0] OPC_SYSTEM = 7'b1110011;
+  localparam logic [6:0] OPC_CUSTOM3 = 7'b1111011;
 
   localparam word_t INSN_ECALL = 32'h0000_0073;
   localparam word_t INSN_EBREAK = 32'h0010_0073;
@@ -415,6 +416,71 @@ module sct_fetch_decode
             dec.rs2_re = 1'b0;
             dec.func = 6'(FMA_FMV_WX);
             illegal = (rs2_num != 5'd0) || (funct3 != 3'b000);
+          end
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      OPC_CUSTOM3: begin
+        dec.pipe = PIPE_FMA;
+        dec.rd = '{fp: 1'b1, num: rd_num};
+        dec.rd_we = 1'b1;
+        dec.rs1 = '{fp: 1'b1, num: rs1_num};
+        dec.rs1_re = 1'b1;
+        dec.rs2 = '{fp: 1'b1, num: rs2_num};
+        dec.rs2_re = 1'b1;
+        dec.rm = funct3;
+        dec.imm[PK_IMM_BF16] = inst_i[25];
+        illegal = inst_i[26];
+        unique case (funct5)
+          5'b00000, 5'b00001, 5'b00010: begin
+            dec.func = 6'(int'(PK_FADD) + int'(funct5[1:0]));
+            if (rm_bad) illegal = 1'b1;
+          end
+          5'b00100: begin
+            dec.rm = '0;
+            unique case (funct3)
+              3'b000:  dec.func = 6'(PK_FSGNJ);
+              3'b001:  dec.func = 6'(PK_FSGNJN);
+              3'b010:  dec.func = 6'(PK_FSGNJX);
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b00101: begin
+            dec.rm = '0;
+            unique case (funct3)
+              3'b000:  dec.func = 6'(PK_FMIN);
+              3'b001:  dec.func = 6'(PK_FMAX);
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b01000: begin
+            dec.func = 6'(PK_FCVT_PS);
+            if (rm_bad) illegal = 1'b1;
+          end
+          5'b01001: begin
+            dec.func = 6'(PK_FCVT_SP);
+            dec.rs2 = '0;
+            dec.rs2_re = 1'b0;
+            dec.imm[PK_IMM_ELEMENT] = rs2_num[0];
+            if ((funct3 != 3'b000) || (rs2_num[4:1] != 4'd0)) illegal = 1'b1;
+          end
+          5'b10100: begin
+            dec.rm = '0;
+            dec.rd.fp = 1'b0;
+            unique case (funct3)
+              3'b000:  dec.func = 6'(PK_FLE);
+              3'b001:  dec.func = 6'(PK_FLT);
+              3'b010:  dec.func = 6'(PK_FEQ);
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b11000, 5'b11001, 5'b11010, 5'b11011: begin
+            // The fused forms accumulate into rd, read as the third source.
+            dec.rs3 = '{fp: 1'b1, num: rd_num};
+            dec.rs3_re = 1'b1;
+            dec.func = 6'(int'(PK_FMADD) + int'(funct5[1:0]));
+            if (rm_bad) illegal = 1'b1;
           end
           default: illegal = 1'b1;
         endcase

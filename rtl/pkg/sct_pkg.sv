@@ -144,6 +144,31 @@ package sct_pkg;
     FMA_FCLASS   = 6'd21
   } fma_func_e;
 
+  // Packed FP16 and BF16 operations of the FMA pipe. Bit 5 marks them, and the micro-op's imm
+  // carries the format and the element that a widening conversion takes.
+  typedef enum logic [5:0] {
+    PK_FMADD   = 6'd32,
+    PK_FMSUB   = 6'd33,
+    PK_FNMSUB  = 6'd34,
+    PK_FNMADD  = 6'd35,
+    PK_FADD    = 6'd36,
+    PK_FSUB    = 6'd37,
+    PK_FMUL    = 6'd38,
+    PK_FSGNJ   = 6'd39,
+    PK_FSGNJN  = 6'd40,
+    PK_FSGNJX  = 6'd41,
+    PK_FMIN    = 6'd42,
+    PK_FMAX    = 6'd43,
+    PK_FCVT_PS = 6'd44,  // two binary32 values to one packed register
+    PK_FCVT_SP = 6'd45,  // one element to binary32
+    PK_FEQ     = 6'd46,
+    PK_FLT     = 6'd47,
+    PK_FLE     = 6'd48
+  } pk_func_e;
+
+  localparam int unsigned PK_IMM_BF16 = 0;
+  localparam int unsigned PK_IMM_ELEMENT = 1;
+
   typedef enum logic [5:0] {
     SFU_FDIV  = 6'd0,
     SFU_FSQRT = 6'd1,

@@ -19,6 +19,9 @@ FMA = {n: i for i, n in enumerate(
     "FMADD FMSUB FNMSUB FNMADD FADD FSUB FMUL FSGNJ FSGNJN FSGNJX FMIN FMAX FCVT_WS FCVT_WUS "
     "FCVT_SW FCVT_SWU FMV_XW FMV_WX FEQ FLT FLE FCLASS".split())}
 SFU = {n: i for i, n in enumerate("FDIV FSQRT RCP RSQ EXP2 LOG2 SIN COS".split())}
+PK = {n: 32 + i for i, n in enumerate(
+    "FMADD FMSUB FNMSUB FNMADD FADD FSUB FMUL FSGNJ FSGNJN FSGNJX FMIN FMAX FCVT_PS FCVT_SP "
+    "FEQ FLT FLE".split())}
 KIND = {"LOAD": 0, "STORE": 1, "AMO": 2, "LR": 3, "SC": 4, "FENCE": 5}
 SIZE = {"b": 0, "h": 1, "w": 2}
 AMO = {n: i for i, n in enumerate("lr sc swap add xor and or min max minu maxu".split())}
@@ -211,6 +214,72 @@ def cases():
                 uop(L, pipe=PIPE["LSU"], rd=reg("x5"), rs1=reg("x6"), rs2=reg("x7"), kind=KIND["AMO"], shared=1,
                     size=SIZE["w"], amo=AMO[op]))
     add(".insn r 0x5b, 3, 0x08, x5, x6, x7", trap("ILLEGAL_INSN"))  # LR code is not a shared atomic
+
+    # Packed FP16 and BF16, custom-3
+    def packed(funct5, fmt, f3, rd, rs1, rs2, bit26=0):
+        return f".insn r 0x7b, {f3}, {(funct5 << 2) | (bit26 << 1) | fmt}, {rd}, {rs1}, {rs2}"
+
+    valid = set()
+    for fmt in (0, 1):
+        for funct5, name in ((0, "FADD"), (1, "FSUB"), (2, "FMUL"), (8, "FCVT_PS")):
+            for f3 in range(8):
+                valid.add((funct5, f3))
+                expect = uop(L, pipe=PIPE["FMA"], func=PK[name], rd=reg("f1"), rs1=reg("f2"),
+                             rs2=reg("f3"), rm=f3, imm=fmt)
+                add(packed(funct5, fmt, f3, "f1", "f2", "f3"),
+                    trap("ILLEGAL_INSN") if f3 in (5, 6) else expect)
+        for funct5, names in ((4, ("FSGNJ", "FSGNJN", "FSGNJX")), (5, ("FMIN", "FMAX"))):
+            for f3 in range(8):
+                valid.add((funct5, f3))
+                expect = trap("ILLEGAL_INSN")
+                if f3 < len(names):
+                    expect = uop(L, pipe=PIPE["FMA"], func=PK[names[f3]], rd=reg("f7"), rs1=reg("f8"),
+                                 rs2=reg("f9"), imm=fmt)
+                add(packed(funct5, fmt, f3, "f7", "f8", "f9"), expect)
+        for f3 in range(8):
+            valid.add((9, f3))
+            for k in (0, 1, 2, 3, 16, 31):
+                expect = trap("ILLEGAL_INSN")
+                if f3 == 0 and k < 2:
+                    expect = uop(L, pipe=PIPE["FMA"], func=PK["FCVT_SP"], rd=reg("f4"), rs1=reg("f5"),
+                                 imm=fmt | (k << 1))
+                add(packed(9, fmt, f3, "f4", "f5", f"x{k}"), expect)
+        for f3 in range(8):
+            valid.add((20, f3))
+            for rd in ("x6", "x0"):
+                expect = trap("ILLEGAL_INSN")
+                if f3 < 3:
+                    expect = uop(L, pipe=PIPE["FMA"], func=PK[("FLE", "FLT", "FEQ")[f3]], rd=reg(rd),
+                                 rs1=reg("f10"), rs2=reg("f11"), imm=fmt)
+                add(packed(20, fmt, f3, rd, "f10", "f11"), expect)
+        for funct5, name in ((24, "FMADD"), (25, "FMSUB"), (26, "FNMSUB"), (27, "FNMADD")):
+            for f3 in range(8):
+                valid.add((funct5, f3))
+                expect = uop(L, pipe=PIPE["FMA"], func=PK[name], rd=reg("f12"), rs1=reg("f13"),
+                             rs2=reg("f14"), rs3=reg("f12"), rm=f3, imm=fmt)
+                add(packed(funct5, fmt, f3, "f12", "f13", "f14"),
+                    trap("ILLEGAL_INSN") if f3 in (5, 6) else expect)
+        # Bit 26 set on every function, and every function value not in the table
+        for funct5 in range(32):
+            add(packed(funct5, fmt, 0, "f1", "f2", "f3", bit26=1), trap("ILLEGAL_INSN"))
+            if not any(f == funct5 for f, _ in valid):
+                for f3 in (0, 7):
+                    add(packed(funct5, fmt, f3, "f1", "f2", "f3"), trap("ILLEGAL_INSN"))
+    # Register range of the packed forms, R = 16
+    add(packed(24, 0, 0, "f8", "f1", "f2"), trap("ILLEGAL_REG"), 8)  # rd read as a source
+    add(packed(27, 1, 7, "f7", "f1", "f2"),
+        uop(8, pipe=PIPE["FMA"], func=PK["FNMADD"], rd=reg("f7"), rs1=reg("f1"), rs2=reg("f2"),
+            rs3=reg("f7"), rm=7, imm=1), 8)
+    add(packed(0, 0, 0, "f1", "f2", "f8"), trap("ILLEGAL_REG"), 8)
+    add(packed(8, 1, 0, "f1", "f9", "f2"), trap("ILLEGAL_REG"), 8)
+    add(packed(9, 0, 0, "f7", "f7", "x1"),
+        uop(8, pipe=PIPE["FMA"], func=PK["FCVT_SP"], rd=reg("f7"), rs1=reg("f7"), imm=2), 8)
+    add(packed(9, 1, 0, "f8", "f1", "x0"), trap("ILLEGAL_REG"), 8)
+    add(packed(20, 0, 2, "x8", "f1", "f2"), trap("ILLEGAL_REG"), 8)
+    add(packed(20, 0, 2, "x0", "f1", "f7"),
+        uop(8, pipe=PIPE["FMA"], func=PK["FEQ"], rd=reg("x0"), rs1=reg("f1"), rs2=reg("f7")), 8)
+    add(packed(24, 0, 0, "f9", "f1", "f2", bit26=1), trap("ILLEGAL_INSN"), 8)  # illegal encoding wins
+    add(packed(4, 1, 3, "f9", "f1", "f2"), trap("ILLEGAL_INSN"), 8)
 
     # Register range, R = 16
     add("add x7, x6, x5", uop(8, func=ALU["ADD"], rd=reg("x7"), rs1=reg("x6"), rs2=reg("x5")), 8)
