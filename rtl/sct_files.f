@@ -47,6 +47,7 @@ alu/sct_alu_div.sv
 alu/sct_alu_warp.sv
 alu/sct_alu.sv
 fma/sct_fma_lane.sv
+fma/sct_fma_half.sv
 fma/sct_fma.sv
 sfu/sct_sfu_table.sv
 sfu/sct_sfu_approx.sv

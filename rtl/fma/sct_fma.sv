@@ -1,4 +1,4 @@
-// Sixteen-lane binary32 FMA pipe of one partition.
+// Sixteen-lane FMA pipe of one partition, binary32 and packed FP16 and BF16.
 module sct_fma
   import sct_cfg_pkg::*;
   import sct_pkg::*;
@@ -13,6 +13,13 @@ module sct_fma
 
   localparam int unsigned DEPTH = 5;
 
+  typedef enum logic [1:0] {
+    OUT_SINGLE  = 2'd0,  // binary32 datapath
+    OUT_PACKED  = 2'd1,  // both elements
+    OUT_COMPARE = 2'd2,  // one bit per element
+    OUT_WIDEN   = 2'd3   // element 0 datapath, widened to binary32
+  } out_sel_e;
+
   typedef struct packed {
     logic       valid;
     logic       beat;
@@ -20,6 +27,7 @@ module sct_fma
     reg_t       rd;
     logic       rd_we;
     lane_mask_t mask;
+    out_sel_e   out_sel;
   } stage_t;
 
   // FLOW CONTROL
@@ -35,9 +43,25 @@ module sct_fma
   // INSTRUCTION FIELDS
   logic [2:0] rm;
   fma_func_e func;
+  pk_func_e packed_func;
+  logic packed_op;
+  logic bf16;
+  logic element;
+  out_sel_e out_sel;
 
-  assign rm   = (pipe.uop.rm == RM_DYN) ? pipe.fcsr[7:5] : pipe.uop.rm;
+  assign rm = (pipe.uop.rm == RM_DYN) ? pipe.fcsr[7:5] : pipe.uop.rm;
   assign func = fma_func_e'(pipe.uop.func);
+  assign packed_func = pk_func_e'(pipe.uop.func);
+  assign packed_op = pipe.uop.func[5];
+  assign bf16 = pipe.uop.imm[PK_IMM_BF16];
+  assign element = pipe.uop.imm[PK_IMM_ELEMENT];
+
+  always_comb begin
+    if (!packed_op) out_sel = OUT_SINGLE;
+    else if (packed_func inside {PK_FEQ, PK_FLT, PK_FLE}) out_sel = OUT_COMPARE;
+    else if (packed_func == PK_FCVT_SP) out_sel = OUT_WIDEN;
+    else out_sel = OUT_PACKED;
+  end
 
   // STAGE TRACKING
   stage_t stage_q  [DEPTH];
@@ -50,6 +74,7 @@ module sct_fma
     stage_in.rd = pipe.uop.rd;
     stage_in.rd_we = pipe.uop.rd_we;
     stage_in.mask = pipe.mask;
+    stage_in.out_sel = out_sel;
   end
 
   always_ff @(posedge clk_i) begin
@@ -62,10 +87,21 @@ module sct_fma
   end
 
   // LANES
+  // A widening conversion feeds element k to both 16-bit datapaths, so that their flags agree.
+  stage_t last_stage;
   half_data_t lane_result;
   logic [HALF_LANES-1:0][4:0] lane_flags;
 
+  assign last_stage = stage_q[DEPTH-1];
+
   for (genvar l = 0; l < HALF_LANES; l++) begin : g_lane
+    word_t single_result;
+    logic [4:0] single_flags;
+    word_t element_result[2];
+    logic [4:0] element_flags[2];
+    word_t result;
+    logic [4:0] flags;
+
     sct_fma_lane u_lane (
         .clk_i    (clk_i),
         .advance_i(advance),
@@ -74,19 +110,52 @@ module sct_fma
         .a_i      (pipe.a[l]),
         .b_i      (pipe.b[l]),
         .c_i      (pipe.c[l]),
-        .result_o (lane_result[l]),
-        .flags_o  (lane_flags[l])
+        .result_o (single_result),
+        .flags_o  (single_flags)
     );
+
+    for (genvar e = 0; e < 2; e++) begin : g_element
+      logic [15:0] element_a;
+
+      assign element_a = (packed_func == PK_FCVT_SP) ? pipe.a[l][16*element+:16] :
+          pipe.a[l][16*e+:16];
+
+      sct_fma_half u_half (
+          .clk_i    (clk_i),
+          .advance_i(advance),
+          .func_i   (packed_func),
+          .bf16_i   (bf16),
+          .rm_i     (rm),
+          .a_i      (element_a),
+          .b_i      (pipe.b[l][16*e+:16]),
+          .c_i      (pipe.c[l][16*e+:16]),
+          .wide_i   ((e == 0) ? pipe.a[l] : pipe.b[l]),
+          .result_o (element_result[e]),
+          .flags_o  (element_flags[e])
+      );
+    end
+
+    always_comb begin
+      unique case (last_stage.out_sel)
+        OUT_SINGLE:  result = single_result;
+        OUT_PACKED:  result = {element_result[1][15:0], element_result[0][15:0]};
+        OUT_COMPARE: result = {30'd0, element_result[1][0], element_result[0][0]};
+        default:     result = element_result[0];
+      endcase
+      flags = (last_stage.out_sel == OUT_SINGLE) ? single_flags :
+          (element_flags[0] | element_flags[1]);
+    end
+
+    assign lane_result[l] = result;
+    assign lane_flags[l]  = flags;
   end
 
   // JOIN
-  stage_t last_stage;
   logic [HALF_LANES-1:0] half_mask;
   logic [4:0] half_flags;
   half_data_t low_data_q;
   logic [4:0] low_flags_q;
 
-  assign last_stage = stage_q[DEPTH-1];
   assign half_mask = last_stage.beat ? last_stage.mask[WARP_SIZE-1:HALF_LANES] :
       last_stage.mask[HALF_LANES-1:0];
 

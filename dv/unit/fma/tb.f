@@ -5,6 +5,7 @@ rtl/if/sct_wb_if.sv
 rtl/if/sct_perf_part_if.sv
 rtl/fma/sct_fp_pkg.sv
 rtl/fma/sct_fma_lane.sv
+rtl/fma/sct_fma_half.sv
 rtl/fma/sct_fma.sv
 rtl/common/sct_pipe_chk.sv
 rtl/common/sct_fp_result_chk.sv
