@@ -246,8 +246,9 @@ Notes on the 16-bit datapaths:
   adder and normalizer are shared by both formats and only the rounding position differs.
 - fcvt.h2.s and fcvt.bf2.s place the 24-bit binary32 significand in the sum field at stage 2 and
   skip the adder, so the conversion is rounded by the same normalizer and rounder.
-- For fcvt.s.h2 and fcvt.s.bf2 the datapath of element 0 receives element k of rs1 and carries it
-  unchanged to stage 5, where it is widened to binary32.
+- For fcvt.s.h2 and fcvt.s.bf2 both datapaths receive element k of rs1, so that their flags
+  agree, and carry it unchanged to stage 5. There it is widened to binary32, and the lane takes
+  the widened value of element 0.
 - The micro-op carries the format in ``imm[0]`` and, for the widening conversions, k in
   ``imm[1]``. Packed functions have bit 5 of ``func`` set.
 - The lane selects the binary32 result or the two elements (or the compare bits) after stage 5,

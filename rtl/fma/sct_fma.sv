@@ -87,11 +87,16 @@ module sct_fma
   end
 
   // LANES
-  // A widening conversion feeds element k to both 16-bit datapaths, so that their flags agree.
+  // The 16-bit datapaths take their operands through AND gates that only packed instructions
+  // open. This keeps their load off the operand inputs, whose paths into the binary32
+  // multiplier have little slack. A widening conversion feeds element k to both of them, so
+  // that their flags agree.
+  pk_func_e half_func;
   stage_t last_stage;
   half_data_t lane_result;
   logic [HALF_LANES-1:0][4:0] lane_flags;
 
+  assign half_func = pk_func_e'(pipe.uop.func & {6{packed_op}});
   assign last_stage = stage_q[DEPTH-1];
 
   for (genvar l = 0; l < HALF_LANES; l++) begin : g_lane
@@ -101,6 +106,13 @@ module sct_fma
     logic [4:0] element_flags[2];
     word_t result;
     logic [4:0] flags;
+    word_t half_a;
+    word_t half_b;
+    word_t half_c;
+
+    assign half_a = pipe.a[l] & {32{packed_op}};
+    assign half_b = pipe.b[l] & {32{packed_op}};
+    assign half_c = pipe.c[l] & {32{packed_op}};
 
     sct_fma_lane u_lane (
         .clk_i    (clk_i),
@@ -117,19 +129,18 @@ module sct_fma
     for (genvar e = 0; e < 2; e++) begin : g_element
       logic [15:0] element_a;
 
-      assign element_a = (packed_func == PK_FCVT_SP) ? pipe.a[l][16*element+:16] :
-          pipe.a[l][16*e+:16];
+      assign element_a = (half_func == PK_FCVT_SP) ? half_a[16*element+:16] : half_a[16*e+:16];
 
       sct_fma_half u_half (
           .clk_i    (clk_i),
           .advance_i(advance),
-          .func_i   (packed_func),
+          .func_i   (half_func),
           .bf16_i   (bf16),
           .rm_i     (rm),
           .a_i      (element_a),
-          .b_i      (pipe.b[l][16*e+:16]),
-          .c_i      (pipe.c[l][16*e+:16]),
-          .wide_i   ((e == 0) ? pipe.a[l] : pipe.b[l]),
+          .b_i      (half_b[16*e+:16]),
+          .c_i      (half_c[16*e+:16]),
+          .wide_i   ((e == 0) ? half_a : half_b),
           .result_o (element_result[e]),
           .flags_o  (element_flags[e])
       );
