@@ -448,6 +448,33 @@ not exist yet says so.
        and on quiet and signaling NaNs.
      - The oracle self-check at the start of the FMA unit testbench, and its directed vectors. Not yet
        written.
+   * - DR-53
+     - fcvt.s.h2 f1, f2, 0 with f2 = 0x7D00_3C00. If the datapath of element 1 received bits 31:16
+       of rs1 as for the other packed operations, it would raise NV for its signaling NaN, and the
+       lane ORs both elements' flags, so fflags would get NV for an exact conversion of 1.0.
+     - medium
+     - Both 16-bit datapaths receive element k for the widening conversions, so their flags are
+       those of element k. The notes now say so.
+     - FMA unit vectors of fcvt.s.h2 and fcvt.s.bf2 with a signaling NaN in the other element,
+       for k = 0 and 1. Not yet written.
+   * - DR-54
+     - The widening conversions carry the element to stage 5 past the normalizer, and the stage
+       table showed no normalizer there, but an FP16 subnormal (0x0001 is 2^-24, 0x33800000) is a
+       normal binary32 number.
+     - low
+     - No change in the design, which widens in stage 5 with a 10-bit leading-zero count and
+       shift of its own. The stage table now shows it.
+     - FMA unit vectors widening 0x0001, 0x03FF and 0x8200 with k = 0 and 1. Not yet written.
+   * - DR-55
+     - The overflow rule spoke of a result above the largest finite number without saying after
+       rounding, so an oracle written from it gives 0x7C00 with OF for 65510.0 to FP16 in RNE,
+       where the answer is 0x7BFF with NX, and 0x7F80 for 0x7F7F7FFF to BF16.
+     - low
+     - The specification now raises OF when the result rounded with an unbounded exponent is
+       above the largest finite number. The datapath tests the rounded exponent, so it did not
+       change.
+     - FMA unit vectors of these two conversions and the same magnitudes in every rounding mode.
+       Not yet written.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -623,8 +623,10 @@ The rules are those of binary32 in the F extension, applied to each element in i
   detected after rounding, so UF is raised when the result is inexact and, rounded to the
   format's precision with an unbounded exponent, is below the smallest normal number (2^-14 for
   FP16, 2^-126 for BF16).
-- A result above the largest finite number gives infinity or the largest finite number (0x7BFF
-  for FP16, 0x7F7F for BF16) as the rounding mode directs, with OF and NX.
+- OF is raised when the result, rounded to the format's precision with an unbounded exponent,
+  is above the largest finite number (0x7BFF for FP16, 0x7F7F for BF16). The result is then
+  infinity or the largest finite number as the rounding mode directs, with OF and NX. A value
+  that rounds down to the largest finite number (65510.0 in FP16 with RNE) raises NX only.
 - A NaN result is the canonical NaN of the format: 0x7E00 for FP16 and 0x7FC0 for BF16. NaN
   payloads are not passed on.
 - NV is raised for a signaling NaN input, for infinity times zero (also when the addend of a

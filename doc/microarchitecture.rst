@@ -237,7 +237,8 @@ instruction. The scheduler, the collector and the writeback do not see a differe
      - normalize, limited at the format's minimum exponent
    * - 5
      - round, select the result
-     - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2
+     - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2 (with a
+       10-bit leading-zero count and shift of its own for FP16 subnormals)
 
 Notes on the 16-bit datapaths:
 
