@@ -6,6 +6,9 @@ import sys
 
 import softfloatpy as sf
 
+import packed_fp as pf
+import packed_ref as pr
+
 MODES = [
     sf.RoundingMode.NEAR_EVEN,
     sf.RoundingMode.MIN_MAG,
@@ -171,29 +174,100 @@ def vectors(rng, count):
     return out
 
 
+# PACKED
+PACKED_OPS = {"fadd": "fadd", "fsub": "fsub", "fmul": "fmul", "fsgnj": "fsgnj", "fsgnjn": "fsgnjn",
+              "fsgnjx": "fsgnjx", "fmin": "fmin", "fmax": "fmax", "narrow": "fcvt.p.s", "widen": "fcvt.s.p",
+              "fle": "fle", "flt": "flt", "feq": "feq", "fmadd": "fmadd", "fmsub": "fmsub",
+              "fnmsub": "fnmsub", "fnmadd": "fnmadd"}
+
+
+def element(rng, fmt):
+    pick = rng.random()
+    frac_mask = fmt.quiet_bit * 2 - 1
+    sign = rng.getrandbits(1) * fmt.sign_bit
+    if pick < 0.2:
+        return sign | rng.choice([0, fmt.inf, fmt.canonical_nan, fmt.inf | 1, 1, frac_mask, frac_mask + 1,
+                                  fmt.max_finite, fmt.bias << fmt.frac_bits])
+    if pick < 0.45:
+        return rng.getrandbits(fmt.width)
+    field = rng.choice([0, 1, 2, fmt.exp_ones - 1, rng.randint(1, fmt.exp_ones - 1),
+                        rng.randint(fmt.bias - 3, fmt.bias + 3)])
+    return sign | field << fmt.frac_bits | rng.getrandbits(fmt.frac_bits)
+
+
+def packed_vectors(rng, count):
+    out = []
+    for name, fmt in (("h2", pf.FP16), ("bf2", pf.BF16)):
+        for rm in range(5):
+            for op in PACKED_OPS:
+                for _ in range(count):
+                    a = element(rng, fmt) | element(rng, fmt) << 16
+                    b = element(rng, fmt) | element(rng, fmt) << 16
+                    c = element(rng, fmt) | element(rng, fmt) << 16
+                    if op == "narrow":
+                        a, b = operand(rng), operand(rng)
+                    elif op == "widen":
+                        c = rng.getrandbits(1)
+                    elif op in pf.FUSED and rng.random() < 0.4:
+                        # addend close to minus the product
+                        low, _ = pf.mul(fmt, a & 0xFFFF, b & 0xFFFF, 0)
+                        if not pf.is_nan(fmt, low):
+                            c = (c & 0xFFFF0000) | ((low ^ fmt.sign_bit) + rng.randint(-2, 2)) & 0xFFFF
+                    out.append((f"{name}.{op}", rm, a, b, c))
+    return out
+
+
+def packed_reference(name, rm, a, b, c):
+    """FP16 from SoftFloat, which the routine must match on the same vector; BF16 from the routine."""
+    form, op = name.split(".", 1)
+    fmt = pf.FP16 if form == "h2" else pf.BF16
+    routine = pf.packed(fmt, PACKED_OPS[op], rm, a, b, c, c & 1)
+    if form == "bf2":
+        return routine, None
+    softfloat = pr.packed_fp16(PACKED_OPS[op], rm, a, b, c, c & 1)
+    return softfloat, (routine if routine != softfloat else None)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="path of the sct_fp_vectors program")
     parser.add_argument("--count", type=int, default=3000, help="vectors per operation and mode")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--packed-count", type=int, default=1000,
+                        help="packed vectors per operation, format and mode")
     args = parser.parse_args()
 
+    faults = pr.check_softfloat_nans()
+    for fault in faults:
+        print(fault)
+    if faults:
+        print("TEST FAILED")
+        return 1
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     rng = random.Random(args.seed)
     cases = vectors(rng, args.count)
+    scalar = len(cases)
+    cases += packed_vectors(rng, args.packed_count)
     text = "".join(f"{op} {rm:x} {a:08x} {b:08x} {c:08x}\n" for op, rm, a, b, c in cases)
     run = subprocess.run([args.model], input=text, capture_output=True, text=True, check=True)
     lines = run.stdout.split("\n")
     failures = 0
     for index, (op, rm, a, b, c) in enumerate(cases):
         got_value, got_flags = (int(x, 16) for x in lines[index].split())
-        want_value, want_flags = reference(op, rm, a, b, c)
+        if index < scalar:
+            want_value, want_flags = reference(op, rm, a, b, c)
+        else:
+            (want_value, want_flags), routine = packed_reference(op, rm, a, b, c)
+            if routine is not None:
+                failures += 1
+                print(f"ROUTINE {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: "
+                      f"routine {routine[0]:08x}/{routine[1]:02x} softfloat {want_value:08x}/{want_flags:02x}")
         if (got_value, got_flags) != (want_value, want_flags):
             failures += 1
             if failures <= 20:
                 print(f"MISMATCH {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: "
                       f"model {got_value:08x}/{got_flags:02x} softfloat {want_value:08x}/{want_flags:02x}")
-    print(f"fp cross-check: {len(cases)} vectors, {failures} mismatches")
+    print(f"fp cross-check: {scalar} binary32 and {len(cases) - scalar} packed vectors, {failures} mismatches")
     if failures:
         print("TEST FAILED")
         return 1

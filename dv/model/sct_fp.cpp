@@ -428,4 +428,265 @@ uint32_t fp_class(uint32_t bits) {
   return a.sign ? (1u << 1) : (1u << 6);
 }
 
+// PACKED FP16 AND BF16
+namespace {
+
+struct Element {
+  bool sign;
+  bool nan;
+  bool snan;
+  bool inf;
+  bool zero;
+  uint64_t sig;  // finite non-zero only
+  int exp;       // value = sig * 2^exp
+};
+
+struct Layout {
+  int frac_bits;
+  int exp_bits;
+  uint32_t sign_bit;
+  uint32_t exp_ones;
+  uint32_t frac_mask;
+  uint32_t inf;
+  uint32_t quiet;
+};
+
+Layout layout(const FpFormat& format) {
+  Layout l{};
+  l.frac_bits = format.precision - 1;
+  l.exp_bits = msb(static_cast<u128>(2 * (format.max_exp + 1)));
+  l.sign_bit = 1u << (l.exp_bits + l.frac_bits);
+  l.exp_ones = (1u << l.exp_bits) - 1;
+  l.frac_mask = (1u << l.frac_bits) - 1;
+  l.inf = l.exp_ones << l.frac_bits;
+  l.quiet = 1u << (l.frac_bits - 1);
+  return l;
+}
+
+Element split(const FpFormat& format, uint32_t bits) {
+  Layout l = layout(format);
+  Element e{};
+  uint32_t field = (bits >> l.frac_bits) & l.exp_ones;
+  uint32_t frac = bits & l.frac_mask;
+  e.sign = (bits & l.sign_bit) != 0;
+  e.nan = field == l.exp_ones && frac != 0;
+  e.snan = e.nan && (frac & l.quiet) == 0;
+  e.inf = field == l.exp_ones && frac == 0;
+  e.zero = field == 0 && frac == 0;
+  if (field == 0) {
+    e.sig = frac;
+    e.exp = format.min_exp - l.frac_bits;
+  } else {
+    e.sig = frac | (1u << l.frac_bits);
+    e.exp = static_cast<int>(field) - format.max_exp - l.frac_bits;
+  }
+  return e;
+}
+
+uint32_t canonical_nan(const FpFormat& format) {
+  Layout l = layout(format);
+  return l.inf | l.quiet;
+}
+
+uint32_t signed_bit(const FpFormat& format, bool sign) { return sign ? layout(format).sign_bit : 0u; }
+
+FpResult format_nan(const FpFormat& format, bool invalid) {
+  return FpResult{canonical_nan(format), static_cast<uint8_t>(invalid ? FF_NV : 0)};
+}
+
+FpResult round_term(const FpFormat& format, const Term& term, int rm) {
+  Layout l = layout(format);
+  FpResult result{signed_bit(format, term.sign), 0};
+  u128 sig = term.sig;
+  int exp = term.exp;
+  int lead = msb(sig) + exp;
+  int lsb_exp = lead - l.frac_bits;
+  if (lsb_exp < format.min_exp - l.frac_bits) lsb_exp = format.min_exp - l.frac_bits;
+
+  bool round_bit;
+  bool sticky;
+  u128 kept = drop_bits(sig, lsb_exp - exp, round_bit, sticky);
+  bool inexact = round_bit || sticky;
+  if (round_up(term.sign, (kept & 1) != 0, round_bit, sticky, rm)) kept++;
+  if (kept >> format.precision) {
+    kept >>= 1;
+    lsb_exp++;
+  }
+
+  // tininess with an unbounded exponent
+  if (lead < format.min_exp && inexact) {
+    bool tiny_round;
+    bool tiny_sticky;
+    u128 unbounded = drop_bits(sig, lead - l.frac_bits - exp, tiny_round, tiny_sticky);
+    if (round_up(term.sign, (unbounded & 1) != 0, tiny_round, tiny_sticky, rm)) unbounded++;
+    int rounded_lead = lead + ((unbounded >> format.precision) != 0 ? 1 : 0);
+    if (rounded_lead < format.min_exp) result.flags |= FF_UF;
+  }
+  if (inexact) result.flags |= FF_NX;
+
+  if (kept >> l.frac_bits) {
+    int top = lsb_exp + l.frac_bits;
+    if (top > format.max_exp) {
+      bool to_inf = rm == RM_RNE || rm == RM_RMM || (rm == RM_RDN && term.sign) || (rm == RM_RUP && !term.sign);
+      result.value |= to_inf ? l.inf : l.inf - 1;
+      result.flags = FF_OF | FF_NX;
+      return result;
+    }
+    result.value |= (static_cast<uint32_t>(top + format.max_exp) << l.frac_bits) |
+                    (static_cast<uint32_t>(kept) & l.frac_mask);
+  } else {
+    result.value |= static_cast<uint32_t>(kept);
+  }
+  return result;
+}
+
+FpResult element_fma(const FpFormat& format, uint32_t a_bits, uint32_t b_bits, uint32_t c_bits,
+                     bool negate_product, bool negate_addend, int rm) {
+  Element a = split(format, a_bits);
+  Element b = split(format, b_bits);
+  Element c = split(format, c_bits);
+  if ((a.inf && b.zero) || (a.zero && b.inf)) return format_nan(format, true);
+  if (a.nan || b.nan || c.nan) return format_nan(format, a.snan || b.snan || c.snan);
+
+  Layout l = layout(format);
+  bool product_sign = a.sign != b.sign ? !negate_product : negate_product;
+  bool addend_sign = c.sign != negate_addend;
+  bool product_inf = a.inf || b.inf;
+  if (product_inf && c.inf && product_sign != addend_sign) return format_nan(format, true);
+  if (product_inf) return FpResult{signed_bit(format, product_sign) | l.inf, 0};
+  if (c.inf) return FpResult{signed_bit(format, addend_sign) | l.inf, 0};
+
+  bool product_zero = a.zero || b.zero;
+  if (product_zero && c.zero) {
+    bool sign = product_sign == addend_sign ? product_sign : rm == RM_RDN;
+    return FpResult{signed_bit(format, sign), 0};
+  }
+  Term product{product_sign, a.exp + b.exp, static_cast<u128>(a.sig) * b.sig};
+  Term addend{addend_sign, c.exp, c.sig};
+  if (c.zero) return round_term(format, product, rm);
+  if (product_zero) return round_term(format, addend, rm);
+  Term sum = add_terms(product, addend);
+  if (sum.sig == 0) return FpResult{signed_bit(format, rm == RM_RDN), 0};
+  return round_term(format, sum, rm);
+}
+
+FpResult element_add(const FpFormat& format, uint32_t a_bits, uint32_t b_bits, bool subtract, int rm) {
+  // a x 1 is exact, so the sum is the fused form with a unit product
+  uint32_t one = static_cast<uint32_t>(format.max_exp) << layout(format).frac_bits;
+  return element_fma(format, a_bits, one, b_bits, false, subtract, rm);
+}
+
+FpResult element_mul(const FpFormat& format, uint32_t a_bits, uint32_t b_bits, int rm) {
+  Element a = split(format, a_bits);
+  Element b = split(format, b_bits);
+  if ((a.inf && b.zero) || (a.zero && b.inf)) return format_nan(format, true);
+  if (a.nan || b.nan) return format_nan(format, a.snan || b.snan);
+  bool sign = a.sign != b.sign;
+  if (a.inf || b.inf) return FpResult{signed_bit(format, sign) | layout(format).inf, 0};
+  if (a.zero || b.zero) return FpResult{signed_bit(format, sign), 0};
+  return round_term(format, Term{sign, a.exp + b.exp, static_cast<u128>(a.sig) * b.sig}, rm);
+}
+
+// Ordered less-than on non-NaN elements, -0 below +0 only with zero_ordered.
+bool element_less(const FpFormat& format, uint32_t a, uint32_t b, bool zero_ordered) {
+  Layout l = layout(format);
+  bool a_sign = (a & l.sign_bit) != 0;
+  bool b_sign = (b & l.sign_bit) != 0;
+  uint32_t a_mag = a & (l.sign_bit - 1);
+  uint32_t b_mag = b & (l.sign_bit - 1);
+  if (a_mag == 0 && b_mag == 0) return zero_ordered && a_sign && !b_sign;
+  if (a_sign != b_sign) return a_sign;
+  return a_sign ? a_mag > b_mag : a_mag < b_mag;
+}
+
+FpResult element_compare(const FpFormat& format, PackedOp op, uint32_t a_bits, uint32_t b_bits) {
+  Element a = split(format, a_bits);
+  Element b = split(format, b_bits);
+  if (a.nan || b.nan) {
+    bool invalid = op != PackedOp::FEQ || a.snan || b.snan;
+    return FpResult{0, static_cast<uint8_t>(invalid ? FF_NV : 0)};
+  }
+  bool equal = a_bits == b_bits || (a.zero && b.zero);
+  if (op == PackedOp::FEQ) return FpResult{equal ? 1u : 0u, 0};
+  bool less = element_less(format, a_bits, b_bits, false);
+  return FpResult{(less || (op == PackedOp::FLE && equal)) ? 1u : 0u, 0};
+}
+
+FpResult element_minmax(const FpFormat& format, bool maximum, uint32_t a_bits, uint32_t b_bits) {
+  Element a = split(format, a_bits);
+  Element b = split(format, b_bits);
+  uint8_t flags = (a.snan || b.snan) ? FF_NV : 0;
+  if (a.nan && b.nan) return FpResult{canonical_nan(format), flags};
+  if (a.nan) return FpResult{b_bits, flags};
+  if (b.nan) return FpResult{a_bits, flags};
+  bool a_less = element_less(format, a_bits, b_bits, true);
+  return FpResult{(a_less != maximum) ? a_bits : b_bits, flags};
+}
+
+FpResult narrow(const FpFormat& format, uint32_t bits, int rm) {
+  Unpacked x = unpack(bits);
+  if (x.nan) return format_nan(format, fp_is_snan(bits));
+  if (x.inf) return FpResult{signed_bit(format, x.sign) | layout(format).inf, 0};
+  if (x.zero) return FpResult{signed_bit(format, x.sign), 0};
+  return round_term(format, Term{x.sign, x.exp, x.sig}, rm);
+}
+
+FpResult widen(const FpFormat& format, uint32_t bits) {
+  Element x = split(format, bits);
+  if (x.nan) return FpResult{kCanonicalNan, static_cast<uint8_t>(x.snan ? FF_NV : 0)};
+  if (x.inf) return FpResult{signed_inf(x.sign), 0};
+  if (x.zero) return FpResult{signed_zero(x.sign), 0};
+  return round_pack(x.sign, x.exp, x.sig, RM_RNE);
+}
+
+}  // namespace
+
+FpResult fp_round_format(const FpFormat& format, bool sign, int exp, uint64_t sig, int rm) {
+  if (sig == 0) return FpResult{signed_bit(format, sign), 0};
+  return round_term(format, Term{sign, exp, sig}, rm);
+}
+
+FpResult fp_packed(PackedOp op, const FpFormat& format, int rm, uint32_t rs1, uint32_t rs2, uint32_t rd,
+                   int select) {
+  if (op == PackedOp::WIDEN) return widen(format, (rs1 >> (16 * (select & 1))) & 0xFFFF);
+  if (op == PackedOp::NARROW) {
+    FpResult low = narrow(format, rs1, rm);
+    FpResult high = narrow(format, rs2, rm);
+    return FpResult{(high.value << 16) | low.value, static_cast<uint8_t>(low.flags | high.flags)};
+  }
+  FpResult out{0, 0};
+  for (int index = 0; index < 2; index++) {
+    uint32_t a = (rs1 >> (16 * index)) & 0xFFFF;
+    uint32_t b = (rs2 >> (16 * index)) & 0xFFFF;
+    uint32_t c = (rd >> (16 * index)) & 0xFFFF;
+    uint32_t sign = layout(format).sign_bit;
+    FpResult r{0, 0};
+    switch (op) {
+      case PackedOp::FADD: r = element_add(format, a, b, false, rm); break;
+      case PackedOp::FSUB: r = element_add(format, a, b, true, rm); break;
+      case PackedOp::FMUL: r = element_mul(format, a, b, rm); break;
+      case PackedOp::FMADD: r = element_fma(format, a, b, c, false, false, rm); break;
+      case PackedOp::FMSUB: r = element_fma(format, a, b, c, false, true, rm); break;
+      case PackedOp::FNMSUB: r = element_fma(format, a, b, c, true, false, rm); break;
+      case PackedOp::FNMADD: r = element_fma(format, a, b, c, true, true, rm); break;
+      case PackedOp::FSGNJ: r.value = (a & ~sign) | (b & sign); break;
+      case PackedOp::FSGNJN: r.value = (a & ~sign) | (~b & sign); break;
+      case PackedOp::FSGNJX: r.value = a ^ (b & sign); break;
+      case PackedOp::FMIN: r = element_minmax(format, false, a, b); break;
+      case PackedOp::FMAX: r = element_minmax(format, true, a, b); break;
+      case PackedOp::FLE:
+      case PackedOp::FLT:
+      case PackedOp::FEQ:
+        r = element_compare(format, op, a, b);
+        out.value |= r.value << index;
+        out.flags |= r.flags;
+        continue;
+      default: break;
+    }
+    out.value |= (r.value & 0xFFFF) << (16 * index);
+    out.flags |= r.flags;
+  }
+  return out;
+}
+
 }  // namespace sct

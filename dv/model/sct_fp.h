@@ -40,4 +40,28 @@ uint32_t fp_class(uint32_t a);
 bool fp_is_nan(uint32_t a);
 bool fp_is_snan(uint32_t a);
 
+// PACKED FP16 AND BF16
+// A format is given by its precision (with the hidden bit) and its exponent range.
+struct FpFormat {
+  int precision;
+  int min_exp;
+  int max_exp;
+};
+
+constexpr FpFormat kFp16{11, -14, 15};
+constexpr FpFormat kBf16{8, -126, 127};
+
+enum class PackedOp : uint8_t {
+  FADD, FSUB, FMUL, FSGNJ, FSGNJN, FSGNJX, FMIN, FMAX, NARROW, WIDEN, FLE, FLT, FEQ,
+  FMADD, FMSUB, FNMSUB, FNMADD
+};
+
+// Round sign * sig * 2^exp once into the format, tininess after rounding.
+FpResult fp_round_format(const FpFormat& format, bool sign, int exp, uint64_t sig, int rm);
+
+// One lane: rd is the old destination, the addend of the fused forms; select is the element
+// that WIDEN takes.
+FpResult fp_packed(PackedOp op, const FpFormat& format, int rm, uint32_t rs1, uint32_t rs2, uint32_t rd,
+                   int select);
+
 }  // namespace sct

@@ -5,13 +5,34 @@
 
 using namespace sct;
 
+namespace {
+
+// Packed operations are named h2.OP or bf2.OP; widen takes its element from c.
+bool packed(const char* name, unsigned rm, unsigned a, unsigned b, unsigned c, FpResult& r) {
+  static const char* const ops[] = {"fadd", "fsub", "fmul", "fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax", "narrow",
+                                    "widen", "fle", "flt", "feq", "fmadd", "fmsub", "fnmsub", "fnmadd"};
+  const FpFormat* format = nullptr;
+  if (!std::strncmp(name, "h2.", 3)) format = &kFp16;
+  else if (!std::strncmp(name, "bf2.", 4)) format = &kBf16;
+  else return false;
+  const char* op = std::strchr(name, '.') + 1;
+  for (unsigned index = 0; index < sizeof(ops) / sizeof(ops[0]); index++) {
+    if (std::strcmp(op, ops[index])) continue;
+    r = fp_packed(static_cast<PackedOp>(index), *format, static_cast<int>(rm), a, b, c, static_cast<int>(c & 1));
+    return true;
+  }
+  return false;
+}
+
+}  // namespace
+
 int main() {
-  char op[16];
+  char op[24];
   unsigned rm;
   unsigned a;
   unsigned b;
   unsigned c;
-  while (std::scanf("%15s %x %x %x %x", op, &rm, &a, &b, &c) == 5) {
+  while (std::scanf("%23s %x %x %x %x", op, &rm, &a, &b, &c) == 5) {
     FpResult r{0, 0};
     if (!std::strcmp(op, "add")) r = fp_add(a, b, rm);
     else if (!std::strcmp(op, "sub")) r = fp_sub(a, b, rm);
@@ -32,7 +53,8 @@ int main() {
     else if (!std::strcmp(op, "min")) r = fp_min(a, b);
     else if (!std::strcmp(op, "max")) r = fp_max(a, b);
     else if (!std::strcmp(op, "class")) r = FpResult{fp_class(a), 0};
-    else {
+    else if (packed(op, rm, a, b, c, r)) {
+    } else {
       std::fprintf(stderr, "unknown op %s\n", op);
       return 2;
     }
