@@ -26,6 +26,7 @@ constexpr uint32_t kOpNmadd = 0x4F;
 constexpr uint32_t kOpFp = 0x53;
 constexpr uint32_t kOpCustom2 = 0x5B;
 constexpr uint32_t kOpBranch = 0x63;
+constexpr uint32_t kOpCustom3 = 0x7B;
 constexpr uint32_t kOpJalr = 0x67;
 constexpr uint32_t kOpJal = 0x6F;
 constexpr uint32_t kOpSystem = 0x73;
@@ -120,6 +121,56 @@ void decode_custom0(Insn& insn) {
     default:
       break;
   }
+}
+
+void decode_packed(Insn& insn) {
+  uint32_t raw = insn.raw;
+  uint32_t funct5 = raw >> 27;
+  uint32_t funct3 = (raw >> 12) & 7;
+  const RegKind none = RegKind::NONE;
+  const RegKind x = RegKind::X;
+  const RegKind f = RegKind::F;
+  if ((raw >> 26) & 1) return;
+  insn.bf16 = ((raw >> 25) & 1) != 0;
+  bool rm_ok = valid_static_rm(funct3);
+  auto packed = [&](PackedOp op, RegKind rd, RegKind rs2) {
+    set(insn, Op::PACKED, rd, f, rs2);
+    insn.packed = op;
+  };
+  switch (funct5) {
+    case 0x00: if (rm_ok) packed(PackedOp::FADD, f, f); insn.uses_rm = true; break;
+    case 0x01: if (rm_ok) packed(PackedOp::FSUB, f, f); insn.uses_rm = true; break;
+    case 0x02: if (rm_ok) packed(PackedOp::FMUL, f, f); insn.uses_rm = true; break;
+    case 0x04:
+      if (funct3 == 0) packed(PackedOp::FSGNJ, f, f);
+      else if (funct3 == 1) packed(PackedOp::FSGNJN, f, f);
+      else if (funct3 == 2) packed(PackedOp::FSGNJX, f, f);
+      break;
+    case 0x05:
+      if (funct3 == 0) packed(PackedOp::FMIN, f, f);
+      else if (funct3 == 1) packed(PackedOp::FMAX, f, f);
+      break;
+    case 0x08: if (rm_ok) packed(PackedOp::NARROW, f, f); insn.uses_rm = true; break;
+    case 0x09: if (funct3 == 0 && insn.rs2 <= 1) packed(PackedOp::WIDEN, f, none); break;
+    case 0x14:
+      if (funct3 == 0) packed(PackedOp::FLE, x, f);
+      else if (funct3 == 1) packed(PackedOp::FLT, x, f);
+      else if (funct3 == 2) packed(PackedOp::FEQ, x, f);
+      break;
+    case 0x18: case 0x19: case 0x1A: case 0x1B: {
+      static const PackedOp fused[4] = {PackedOp::FMADD, PackedOp::FMSUB, PackedOp::FNMSUB, PackedOp::FNMADD};
+      if (rm_ok) {
+        packed(fused[funct5 & 3], f, f);
+        insn.rs3_kind = f;  // the destination is the addend
+        insn.rs3 = insn.rd;
+      }
+      insn.uses_rm = true;
+      break;
+    }
+    default:
+      break;
+  }
+  if (insn.op == Op::ILLEGAL) insn.uses_rm = false;
 }
 
 }  // namespace
@@ -317,6 +368,9 @@ Insn decode(uint32_t raw) {
     case kOpCustom0:
       decode_custom0(insn);
       break;
+    case kOpCustom3:
+      decode_packed(insn);
+      break;
     case kOpCustom1: {
       static const uint8_t sizes[8] = {1, 2, 4, 0, 1, 2, 0, 0};
       if (sizes[funct3] != 0) set(insn, Op::LDS, x, x, none);
@@ -392,12 +446,17 @@ std::string disassemble(const Insn& insn) {
       "fcvt.w.s", "fcvt.wu.s", "fmv.x.w", "feq.s", "flt.s", "fle.s", "fclass.s", "fcvt.s.w",
       "fcvt.s.wu", "fmv.w.x", "sct.id", "cb.add", "cb.wait", "yield", "exit", "bar.sync",
       "vote.all", "vote.any", "vote.uni", "ballot", "shfl.idx", "shfl.up", "shfl.down",
-      "shfl.xor", "sfu", "lds", "sts", "amos"};
+      "shfl.xor", "sfu", "lds", "sts", "amos", "packed"};
+  static const char* packed_names[] = {"fadd", "fsub", "fmul", "fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax",
+                                       "fcvt.p.s", "fcvt.s.p", "fle", "flt", "feq", "fmadd", "fmsub",
+                                       "fnmsub", "fnmadd"};
   char text[96];
   auto reg = [](RegKind kind, int num) {
     return std::string(kind == RegKind::F ? "f" : "x") + std::to_string(num);
   };
   std::string out = names[static_cast<int>(insn.op)];
+  if (insn.op == Op::PACKED)
+    out = std::string(packed_names[static_cast<int>(insn.packed)]) + (insn.bf16 ? ".bf2" : ".h2");
   std::string operands;
   if (insn.rd_kind != RegKind::NONE) operands += reg(insn.rd_kind, insn.rd);
   if (insn.rs1_kind != RegKind::NONE) operands += (operands.empty() ? "" : ",") + reg(insn.rs1_kind, insn.rs1);

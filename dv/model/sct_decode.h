@@ -3,6 +3,8 @@
 #include <cstdint>
 #include <string>
 
+#include "sct_fp.h"
+
 namespace sct {
 
 enum class Op : uint8_t {
@@ -29,6 +31,8 @@ enum class Op : uint8_t {
   VOTE_ALL, VOTE_ANY, VOTE_UNI, BALLOT,
   SHFL_IDX, SHFL_UP, SHFL_DOWN, SHFL_XOR,
   SFU, LDS, STS, AMOS,
+  // packed FP16 and BF16
+  PACKED,
 };
 
 // Atomic operation codes of the atomic port
@@ -57,6 +61,8 @@ struct Insn {
   bool rl = false;
   uint16_t csr = 0;
   uint8_t sfu = 0;      // SfuFunc
+  PackedOp packed = PackedOp::FADD;
+  bool bf16 = false;    // format bit of a packed instruction
 };
 
 Insn decode(uint32_t raw);

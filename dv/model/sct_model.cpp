@@ -930,6 +930,7 @@ void Model::execute_fp(Warp& w, const Insn& insn, ExecRecord& rec) {
       case Op::FLT: r = fp_lt(a, b); break;
       case Op::FLE: r = fp_le(a, b); break;
       case Op::FCLASS: r.value = fp_class(a); break;
+      case Op::PACKED: r = fp_packed(insn.packed, insn.bf16 ? kBf16 : kFp16, rm, a, b, c, insn.rs2); break;
       case Op::SFU:
         r.value = sfu_reference(insn.sfu, a);
         rec.source[lane] = a;
