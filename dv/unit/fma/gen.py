@@ -6,6 +6,10 @@ from pathlib import Path
 
 import softfloatpy as sf
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import packed_fp as pf  # noqa: E402
+import packed_ref as pr  # noqa: E402
+
 SEED = 1
 WARP = 32
 CANONICAL_NAN = 0x7FC00000
@@ -17,6 +21,15 @@ FUNCS = {
     "FEQ": 18, "FLT": 19, "FLE": 20, "FCLASS": 21,
 }
 INT_RESULT = {"FCVT_WS", "FCVT_WUS", "FMV_XW", "FEQ", "FLT", "FLE", "FCLASS"}
+
+# Packed operations of the FMA pipe; imm bit 0 selects BF16 and bit 1 the widened element.
+PACKED_FUNCS = {
+    "fmadd": 32, "fmsub": 33, "fnmsub": 34, "fnmadd": 35, "fadd": 36, "fsub": 37, "fmul": 38,
+    "fsgnj": 39, "fsgnjn": 40, "fsgnjx": 41, "fmin": 42, "fmax": 43, "fcvt.p.s": 44, "fcvt.s.p": 45,
+    "feq": 46, "flt": 47, "fle": 48,
+}
+PACKED_ROUNDED = {"fmadd", "fmsub", "fnmsub", "fnmadd", "fadd", "fsub", "fmul", "fcvt.p.s"}
+FORMATS = [("h2", pf.FP16, 0), ("bf2", pf.BF16, 1)]
 ARITH = ["FMADD", "FMSUB", "FNMSUB", "FNMADD", "FADD", "FSUB", "FMUL",
          "FCVT_WS", "FCVT_WUS", "FCVT_SW", "FCVT_SWU"]
 SIMPLE = ["FSGNJ", "FSGNJN", "FSGNJX", "FMIN", "FMAX", "FMV_XW", "FMV_WX",
@@ -343,9 +356,214 @@ def pick_mask(rng):
     return rng.getrandbits(32) | (1 << rng.randrange(WARP))
 
 
+
+# PACKED FP16 AND BF16
+class OracleError(Exception):
+    pass
+
+
+def packed_reference(fmt, op, rm, a, b, c, select):
+    """FP16 from SoftFloat, which the rounding routine must match on the same vector; BF16 from
+    the routine."""
+    routine = pf.packed(fmt, op, rm, a, b, c, select)
+    if fmt is pf.BF16:
+        return routine
+    softfloat = pr.packed_fp16(op, rm, a, b, c, select)
+    if routine != softfloat:
+        raise OracleError(f"{op}.h2 rm {rm}: {a:08x} {b:08x} {c:08x} gives {routine[0]:08x}/{routine[1]:02x} "
+                          f"by the routine and {softfloat[0]:08x}/{softfloat[1]:02x} by softfloat")
+    return softfloat
+
+
+def element_specials(fmt):
+    one = fmt.bias << fmt.frac_bits
+    frac_mask = fmt.quiet_bit * 2 - 1
+    plus = [0, fmt.inf, fmt.canonical_nan, fmt.canonical_nan | 1, fmt.inf | 1, fmt.inf | (fmt.quiet_bit >> 1),
+            1, 2, frac_mask, frac_mask + 1, frac_mask + 2, fmt.max_finite, fmt.max_finite - 1, one, one + 1,
+            one - 1, one - (1 << fmt.frac_bits), one + (1 << fmt.frac_bits)]
+    return plus + [x | fmt.sign_bit for x in plus]
+
+
+def rand_element(rng, fmt):
+    pick = rng.random()
+    sign = rng.getrandbits(1) * fmt.sign_bit
+    if pick < 0.12:
+        return rng.choice(element_specials(fmt))
+    if pick < 0.40:
+        field = rng.randint(1, fmt.exp_ones - 1)
+    elif pick < 0.55:
+        field = rng.randint(0, 3)
+    elif pick < 0.65:
+        field = rng.randint(fmt.exp_ones - 4, fmt.exp_ones - 1)
+    else:
+        field = rng.randint(fmt.bias - 6, fmt.bias + 6)
+    frac = rng.getrandbits(fmt.frac_bits)
+    if rng.random() < 0.15:
+        frac = rng.choice([0, 1, fmt.quiet_bit * 2 - 1, fmt.quiet_bit])
+    return sign | field << fmt.frac_bits | frac
+
+
+def rand_binary32(rng, fmt):
+    """A binary32 source of a narrowing conversion, mostly in or near the format's range."""
+    pick = rng.random()
+    if pick < 0.15:
+        return rng.choice(SPECIALS)
+    sign = rng.getrandbits(1) << 31
+    if pick < 0.5:
+        field = rng.randint(max(0, 127 + fmt.min_exp - fmt.precision - 2), 127 + fmt.min_exp + 1)
+    elif pick < 0.7:
+        field = rng.randint(127 + fmt.max_exp - 1, min(254, 127 + fmt.max_exp + 1))
+    else:
+        field = rng.randint(max(1, 127 + fmt.min_exp), min(254, 127 + fmt.max_exp))
+    frac = rng.getrandbits(23)
+    if rng.random() < 0.3:
+        # halfway and near-halfway below the format's last place
+        drop = 24 - fmt.precision
+        frac = (frac & ~((1 << drop) - 1)) | rng.choice([1 << (drop - 1), (1 << (drop - 1)) - 1,
+                                                           (1 << (drop - 1)) + 1, 0])
+    return sign | field << 23 | frac
+
+
+def packed_triple(rng, fmt, op):
+    """Element operands (a, b, c) of one element."""
+    a, b, c = rand_element(rng, fmt), rand_element(rng, fmt), rand_element(rng, fmt)
+    mode = rng.random()
+    if op in pf.FUSED and mode < 0.3:
+        # addend within a few units of minus the product
+        product, _ = pf.mul(fmt, a, b, pf.RNE)
+        if not pf.is_nan(fmt, product):
+            c = (product ^ fmt.sign_bit) + rng.randint(-3, 3)
+            c = min(max(c & ~fmt.sign_bit, 0), fmt.max_finite) | (product ^ fmt.sign_bit) & fmt.sign_bit
+    elif op in pf.FUSED and mode < 0.5:
+        # exponents close together
+        mid = rng.randint(2, fmt.exp_ones - 3)
+        a = (a & ~(fmt.exp_ones << fmt.frac_bits)) | mid << fmt.frac_bits
+        b = (b & ~(fmt.exp_ones << fmt.frac_bits)) | fmt.bias << fmt.frac_bits
+        field = max(1, min(fmt.exp_ones - 1, mid + rng.randint(-fmt.precision - 2, fmt.precision + 2)))
+        c = (c & ~(fmt.exp_ones << fmt.frac_bits)) | field << fmt.frac_bits
+    elif op in ("fadd", "fsub") and mode < 0.4:
+        b = (a ^ (fmt.sign_bit if op == "fadd" else 0)) + rng.randint(-3, 3)
+        b &= (1 << fmt.width) - 1
+    elif op in ("fmin", "fmax", "feq", "flt", "fle") and mode < 0.3:
+        b = rng.choice([a, a ^ fmt.sign_bit, (a + 1) & ((1 << fmt.width) - 1)])
+    return a, b, c
+
+
+def smallest_normal_products(fmt):
+    """(a, b) whose RNE product rounds up to the smallest normal: one not tiny after rounding
+    (no UF) and one tiny after rounding (UF)."""
+    found = {}
+    one = fmt.bias << fmt.frac_bits
+    smallest = 1 << fmt.frac_bits
+    for a in range(one, one + 64):
+        for b in range(smallest - 1, smallest // 2, -1):
+            value, flags = pf.mul(fmt, a, b, pf.RNE)
+            if value == smallest and flags & pf.NX:
+                found.setdefault(bool(flags & pf.UF), (a, b))
+        if len(found) == 2:
+            return found[False], found[True]
+    raise OracleError("no product rounding up to the smallest normal")
+
+
+def directed_packed(fmt, op):
+    """Corner element triples of one packed operation."""
+    out = []
+    specials = element_specials(fmt)
+    neg = fmt.sign_bit
+    one = fmt.bias << fmt.frac_bits
+    five = (fmt.bias + 2) << fmt.frac_bits | (1 << (fmt.frac_bits - 2))
+    quiet = fmt.canonical_nan
+    signaling = fmt.inf | 1
+    smallest = 1 << fmt.frac_bits
+    if op in pf.FUSED:
+        # signed zeros, cancellation, infinity x 0 + qNaN, infinities that cancel
+        out += [(neg, five, neg), (0, five, neg), (neg, five, 0), (one, one, one), (one, one, one | neg),
+                (one | neg, one, one), (five, one, five | neg), (fmt.inf, 0, quiet), (0, fmt.inf | neg, quiet),
+                (fmt.inf, 0, signaling), (fmt.inf, one, fmt.inf | neg), (fmt.inf, one, fmt.inf),
+                (signaling, one, one), (one, one, signaling), (quiet, 0, one)]
+        no_uf, uf = smallest_normal_products(fmt)
+        out += [(no_uf[0], no_uf[1], 0), (no_uf[0], no_uf[1] | neg, neg), (uf[0], uf[1], 0),
+                (uf[0] | neg, uf[1], neg)]
+        out += [(fmt.max_finite, fmt.max_finite, 0), (fmt.max_finite, one, fmt.max_finite),
+                (fmt.max_finite | neg, one + 1, neg), (1, one >> 1 | 1, 0), (1, 1, 0), (1, 1, 1 | neg),
+                (frac_all(fmt), one, 1), (1, one, neg | 1)]
+        for a in specials[::3]:
+            for b in specials[::2]:
+                out.append((a, b, specials[(a + b) % len(specials)]))
+    elif op in ("fadd", "fsub", "fmul"):
+        for a in specials:
+            for b in specials:
+                out.append((a, b, 0))
+        no_uf, uf = smallest_normal_products(fmt)
+        out += [(no_uf[0], no_uf[1], 0), (uf[0], uf[1], 0), (neg | uf[0], uf[1], 0), (neg, five, 0),
+                (one, one | neg, 0), (one, one, 0), (smallest, smallest - 1, 0), (1, 1 | neg, 0),
+                (fmt.max_finite, fmt.max_finite, 0), (fmt.max_finite, fmt.max_finite | neg, 0)]
+    elif op in ("fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax", "feq", "flt", "fle"):
+        for a in specials:
+            for b in specials:
+                out.append((a, b, 0))
+        for a, b in ((0, neg), (neg, 0), (quiet, neg), (neg, quiet), (signaling, 0), (0, signaling),
+                     (quiet, signaling), (signaling, quiet), (signaling, signaling | neg), (quiet, quiet | neg),
+                     (quiet | 0x15, one), (signaling | 0x6, one | neg)):
+            out.append((a, b, 0))
+    return out
+
+
+def frac_all(fmt):
+    return fmt.quiet_bit * 2 - 1
+
+
+def directed_binary32(fmt):
+    """Sources of the narrowing conversion: NaNs, overflow, rounding at the last place, subnormals."""
+    out = list(SPECIALS)
+    top = 127 + fmt.max_exp
+    out += [(top << 23) | 0x7FFFFF, ((top + 1) << 23), (top << 23) | (((1 << (fmt.precision - 1)) - 1) << (24 - fmt.precision)) | (1 << (23 - fmt.precision))]
+    low = 127 + fmt.min_exp
+    for field in range(max(0, low - fmt.precision - 1), low + 1):
+        for frac in (0, 1, 0x400000, 0x7FFFFF, 0x7F0000, 0x000100, 0x7FFF00):
+            out.append(field << 23 | frac)
+    out += [0x7FA00000, 0x7F800001, 0xFFC00005, 0x3F800001, 0x3F800000 | (1 << (23 - fmt.precision))]
+    out += [x | 0x80000000 for x in out]
+    return out
+
+
+def packed_lanes(fmt, op, triples, rng):
+    """Lanes (rs1, rs2, rd) from element triples, each triple in element 0 and again in element 1."""
+    lanes = []
+    for index, (a, b, c) in enumerate(triples):
+        other = triples[(index + 1) % len(triples)] if index % 2 else packed_triple(rng, fmt, op)
+        if index % 4 < 2:
+            lanes.append((other[0] << 16 | a, other[1] << 16 | b, other[2] << 16 | c))
+        else:
+            lanes.append((a << 16 | other[0], b << 16 | other[1], c << 16 | other[2]))
+    return lanes
+
+
+def packed_operands(rng, fmt, op):
+    if op == "fcvt.p.s":
+        return rand_binary32(rng, fmt), rand_binary32(rng, fmt), rng.getrandbits(32)
+    if op == "fcvt.s.p":
+        return rand_element(rng, fmt) << 16 | rand_element(rng, fmt), rng.getrandbits(32), rng.getrandbits(32)
+    low, high = packed_triple(rng, fmt, op), packed_triple(rng, fmt, op)
+    return tuple(h << 16 | lo for lo, h in zip(low, high))
+
+
+def packed_directed_lanes(rng, fmt, op):
+    if op == "fcvt.p.s":
+        sources = directed_binary32(fmt)
+        return [(x, sources[(index * 7 + 3) % len(sources)], rng.getrandbits(32)) for index, x in enumerate(sources)]
+    if op == "fcvt.s.p":
+        elements = element_specials(fmt) + [1 << fmt.frac_bits | 5, 3, fmt.inf | 2]
+        return [(x << 16 | elements[(index * 5 + 1) % len(elements)], 0, 0) for index, x in enumerate(elements)]
+    return packed_lanes(fmt, op, directed_packed(fmt, op), rng)
+
+
 def main():
     outdir = Path(sys.argv[1])
     outdir.mkdir(parents=True, exist_ok=True)
+    faults = pr.check_softfloat_nans()
+    if faults:
+        sys.exit("oracle check failed: " + "; ".join(faults))
     rng = random.Random(SEED)
     warps = []
     counts = {}
@@ -362,8 +580,26 @@ def main():
             rows.append((a, b, c, r))
         rd = rng.randrange(32)
         warps.append((FUNCS[func], rm, frm, mask, rd, int(func not in INT_RESULT),
-                      rng.getrandbits(1) | (rd != 0), rng.randrange(8), flags, rows))
+                      rng.getrandbits(1) | (rd != 0), rng.randrange(8), flags, 0, rows))
         counts[func] = counts.get(func, 0) + bin(mask).count("1")
+
+    def emit_packed(name, fmt, bf16, op, rm, frm, lanes):
+        mode = frm if rm == 7 else rm
+        mask = pick_mask(rng)
+        select = rng.getrandbits(1)
+        flags = 0
+        rows = []
+        for lane, (a, b, c) in enumerate(lanes):
+            r, f = packed_reference(fmt, op, mode, a, b, c, select)
+            if mask >> lane & 1:
+                flags |= f
+            rows.append((a, b, c, r))
+        rd = rng.randrange(32)
+        int_result = op in ("feq", "flt", "fle")
+        warps.append((PACKED_FUNCS[op], rm, frm, mask, rd, int(not int_result),
+                      rng.getrandbits(1) | (rd != 0), rng.randrange(8), flags, bf16 | select << 1, rows))
+        key = f"{op}.{name}"
+        counts[key] = counts.get(key, 0) + bin(mask).count("1")
 
     for func in FUNCS:
         vectors = directed(func)
@@ -384,15 +620,34 @@ def main():
             for rm, frm in rm_settings():
                 emit(func, rm, frm, vectors[start:start + WARP])
 
+    # Packed vectors come last for the same reason
+    try:
+        for name, fmt, bf16 in FORMATS:
+            for op in PACKED_FUNCS:
+                vectors = packed_directed_lanes(rng, fmt, op)
+                for start in range(0, len(vectors), WARP):
+                    chunk = vectors[start:start + WARP]
+                    chunk += [packed_operands(rng, fmt, op) for _ in range(WARP - len(chunk))]
+                    for rm, frm in rm_settings():
+                        emit_packed(name, fmt, bf16, op, rm, frm, chunk)
+                per_setting = 12 if op in PACKED_ROUNDED else 3
+                for rm, frm in rm_settings():
+                    for _ in range(per_setting):
+                        emit_packed(name, fmt, bf16, op, rm, frm,
+                                    [packed_operands(rng, fmt, op) for _ in range(WARP)])
+    except OracleError as error:
+        sys.exit(f"oracle check failed: {error}")
+
     rng.shuffle(warps)
     with open(outdir / "fma_vectors.hex", "w") as out:
         out.write(f"{len(warps):x}\n")
-        for func, rm, frm, mask, rd, rd_fp, rd_we, warp, flags, rows in warps:
-            out.write(f"{func:x} {rm:x} {frm:x} {mask:08x} {rd:x} {rd_fp:x} {rd_we:x} {warp:x} {flags:02x}\n")
+        for func, rm, frm, mask, rd, rd_fp, rd_we, warp, flags, imm, rows in warps:
+            out.write(f"{func:x} {rm:x} {frm:x} {mask:08x} {rd:x} {rd_fp:x} {rd_we:x} {warp:x} {flags:02x} {imm:x}\n")
             for a, b, c, r in rows:
                 out.write(f"{a:08x} {b:08x} {c:08x} {r:08x}\n")
     total = sum(counts.values())
-    print(f"fma vectors: {len(warps)} warps, {total} active lanes")
+    packed = sum(count for key, count in counts.items() if "." in key)
+    print(f"fma vectors: {len(warps)} warps, {total} active lanes, {packed} of them packed")
 
 
 if __name__ == "__main__":

@@ -3,7 +3,7 @@ module tb_fma;
   import sct_cfg_pkg::*;
   import sct_pkg::*;
 
-  localparam int unsigned MAX_WARPS = 20000;
+  localparam int unsigned MAX_WARPS = 32768;
   localparam int unsigned TIMEOUT_CYCLES = 2000;
 
   logic clk;
@@ -35,6 +35,7 @@ module tb_fma;
   logic vec_rd_we[MAX_WARPS];
   lwarp_id_t vec_warp[MAX_WARPS];
   logic [4:0] vec_flags[MAX_WARPS];
+  logic [1:0] vec_imm[MAX_WARPS];  // packed format and element
   warp_data_t vec_a[MAX_WARPS];
   warp_data_t vec_b[MAX_WARPS];
   warp_data_t vec_c[MAX_WARPS];
@@ -44,7 +45,7 @@ module tb_fma;
     string dir;
     int fd;
     int n;
-    logic [31:0] f[9];
+    logic [31:0] f[10];
     logic [31:0] lane[4];
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "missing +vectors=DIR");
     fd = $fopen({dir, "/fma_vectors.hex"}, "r");
@@ -52,9 +53,9 @@ module tb_fma;
     n = $fscanf(fd, "%h", num_warps);
     if (n != 1 || num_warps == 0 || num_warps > MAX_WARPS) $fatal(1, "bad vector count");
     for (int w = 0; w < int'(num_warps); w++) begin
-      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7],
-                  f[8]);
-      if (n != 9) $fatal(1, "bad warp header %0d", w);
+      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6],
+                  f[7], f[8], f[9]);
+      if (n != 10) $fatal(1, "bad warp header %0d", w);
       vec_func[w] = f[0][5:0];
       vec_rm[w] = f[1][2:0];
       vec_frm[w] = f[2][2:0];
@@ -64,6 +65,7 @@ module tb_fma;
       vec_rd_we[w] = f[6][0];
       vec_warp[w] = lwarp_id_t'(f[7]);
       vec_flags[w] = f[8][4:0];
+      vec_imm[w] = f[9][1:0];
       for (int l = 0; l < WARP_SIZE; l++) begin
         n = $fscanf(fd, "%h %h %h %h", lane[0], lane[1], lane[2], lane[3]);
         if (n != 4) $fatal(1, "bad lane %0d of warp %0d", l, w);
@@ -99,6 +101,7 @@ module tb_fma;
     uop.pipe = PIPE_FMA;
     uop.func = vec_func[w];
     uop.rm = vec_rm[w];
+    uop.imm = 32'(vec_imm[w]);
     uop.rd = '{fp: vec_rd_fp[w], num: vec_rd[w]};
     uop.rd_we = vec_rd_we[w];
     pipe_if.valid = 1'b1;
@@ -145,8 +148,8 @@ module tb_fma;
       errors++;
     end
     if (wb_if.fflags !== vec_flags[w]) begin
-      $error("warp %0d func %0d rm %0d frm %0d: fflags %05b, expected %05b", w, vec_func[w],
-             vec_rm[w], vec_frm[w], wb_if.fflags, vec_flags[w]);
+      $error("warp %0d func %0d imm %0d rm %0d frm %0d: fflags %05b, expected %05b", w,
+             vec_func[w], vec_imm[w], vec_rm[w], vec_frm[w], wb_if.fflags, vec_flags[w]);
       errors++;
     end
     for (int l = 0; l < WARP_SIZE; l++) begin
@@ -154,9 +157,9 @@ module tb_fma;
         checked_lanes++;
         if (wb_if.data[l] !== vec_result[w][l]) begin
           $error(
-              "warp %0d lane %0d func %0d rm %0d frm %0d: %08h %08h %08h gave %08h, expected %08h",
-              w, l, vec_func[w], vec_rm[w], vec_frm[w], vec_a[w][l], vec_b[w][l], vec_c[w][l],
-              wb_if.data[l], vec_result[w][l]);
+              "warp %0d lane %0d func %0d imm %0d rm %0d frm %0d: %08h %08h %08h gave %08h, expected %08h",
+              w, l, vec_func[w], vec_imm[w], vec_rm[w], vec_frm[w], vec_a[w][l], vec_b[w][l],
+              vec_c[w][l], wb_if.data[l], vec_result[w][l]);
           errors++;
         end
       end

@@ -1,0 +1,2 @@
+#define FMA_THREADS 1024
+#include "packed_peak.S"
