@@ -118,3 +118,44 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
        and DECERR on loads and stores; a fence behind misses
      - L1D unit testbench, ``mshr_full``, ``wtrack_full``, ``gather_err``, ``load_decerr``,
        ``store_slverr``, ``store_err``, ``dr01``
+
+Packed FP16 and BF16
+--------------------
+
+Expected FP16 values come from SoftFloat and expected BF16 values from a rounding routine over
+(precision, minimum exponent, maximum exponent), written once in Python for the FMA unit
+testbench and once in C++ for the reference model. Both versions must agree with SoftFloat at
+FP16's parameters on every FP16 vector they are given, and the conversions also agree with
+SoftFloat's BF16 conversions. Every run first asks SoftFloat for sNaN + 1 and infinity x 0 in
+FP16 and stops unless both give 0x7E00 with NV, because only its RISC-V build answers so.
+Minimum, maximum and sign injection follow the F extension's rules directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Test
+   * - Python and C++ routines against SoftFloat (FP16) and against each other (BF16), every
+       packed operation and rounding mode, random and cancelling operands
+     - ``fp_crosscheck``
+   * - -0 x 5 + -0 and 1 x 1 - 1 in every mode, infinity x 0 + qNaN, infinities that cancel,
+       products that round up to the smallest normal with and without UF, overflow by mode,
+       subnormal inputs and results, in both formats
+     - FMA unit testbench, directed packed vectors in every static and dynamic mode
+   * - fmin and fmax of signed zeros and NaNs, compares with quiet and signaling NaNs, sign
+       injection passing NaN payloads
+     - FMA unit testbench, directed packed vectors
+   * - Conversions both ways with NaNs, overflow, ties and subnormals, each widened element
+     - FMA unit testbench; ``packed_ops``
+   * - Random packed vectors in every mode and format with partial lane masks
+     - FMA unit testbench
+   * - Packed arithmetic on both sides of a divergent branch and in a nested group, static
+       and dynamic modes, fflags read back after each group
+     - ``packed_ops`` (both builds)
+   * - Illegal encodings around custom-3 (unused functions, bit 26, function fields, rm 101
+       and 110, frm above 4, widening with rs2 above 1 or bits 14:12 not 000, registers out
+       of range) trap with the right cause and PC, and the legal edges complete
+     - ``packed_illegal`` (both builds)
+   * - FMA pipe busy at least 95% of cycles per partition on dependency-free packed FMAs
+       with all warps resident
+     - ``packed_peak``, ``packed_peak_large``

@@ -266,7 +266,7 @@ def main():
             failures += 1
             if failures <= 20:
                 print(f"MISMATCH {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: "
-                      f"model {got_value:08x}/{got_flags:02x} softfloat {want_value:08x}/{want_flags:02x}")
+                      f"model {got_value:08x}/{got_flags:02x} reference {want_value:08x}/{want_flags:02x}")
     print(f"fp cross-check: {scalar} binary32 and {len(cases) - scalar} packed vectors, {failures} mismatches")
     if failures:
         print("TEST FAILED")
