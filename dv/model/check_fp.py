@@ -218,14 +218,18 @@ def packed_vectors(rng, count):
 
 
 def packed_reference(name, rm, a, b, c):
-    """FP16 from SoftFloat, which the routine must match on the same vector; BF16 from the routine."""
+    """FP16 from SoftFloat, which the routine must match on the same vector. BF16 from the routine,
+    which must match SoftFloat wherever its binary32 arithmetic is exact."""
     form, op = name.split(".", 1)
     fmt = pf.FP16 if form == "h2" else pf.BF16
     routine = pf.packed(fmt, PACKED_OPS[op], rm, a, b, c, c & 1)
     if form == "bf2":
-        return routine, None
+        faults, _ = pr.packed_bf16_check(PACKED_OPS[op], rm, a, b, c)
+        return routine, (faults[0] if faults else None)
     softfloat = pr.packed_fp16(PACKED_OPS[op], rm, a, b, c, c & 1)
-    return softfloat, (routine if routine != softfloat else None)
+    if routine == softfloat:
+        return softfloat, None
+    return softfloat, f"routine {routine[0]:08x}/{routine[1]:02x} softfloat {softfloat[0]:08x}/{softfloat[1]:02x}"
 
 
 def main():
@@ -257,11 +261,10 @@ def main():
         if index < scalar:
             want_value, want_flags = reference(op, rm, a, b, c)
         else:
-            (want_value, want_flags), routine = packed_reference(op, rm, a, b, c)
-            if routine is not None:
+            (want_value, want_flags), fault = packed_reference(op, rm, a, b, c)
+            if fault is not None:
                 failures += 1
-                print(f"ROUTINE {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: "
-                      f"routine {routine[0]:08x}/{routine[1]:02x} softfloat {want_value:08x}/{want_flags:02x}")
+                print(f"ROUTINE {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: {fault}")
         if (got_value, got_flags) != (want_value, want_flags):
             failures += 1
             if failures <= 20:

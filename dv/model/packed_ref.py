@@ -116,3 +116,52 @@ def packed_fp16(op, rm, rs1, rs2, rd, select=0):
         result |= value << (index if op in ("feq", "flt", "fle") else 16 * index)
         flags |= raised
     return result, flags
+
+
+def binary32_bf16(op, rm, a, b, c):
+    """One BF16 element through SoftFloat's binary32 arithmetic and its BF16 conversion, or None
+    where the binary32 step is inexact, because its result would then be rounded twice."""
+    _start(rm)
+    x, y, z = _s(a << 16), _s(b << 16), _s(c << 16)
+    if op in ("feq", "flt", "fle"):
+        compare = {"feq": sf.f32_eq, "flt": sf.f32_lt, "fle": sf.f32_le}[op]
+        return int(compare(x, y)), _flags()
+    if op in pf.FUSED:
+        negate_product, negate_addend = pf.FUSED[op]
+        x = _s((a ^ 0x8000) << 16) if negate_product else x
+        z = _s((c ^ 0x8000) << 16) if negate_addend else z
+        wide = sf.f32_mul_add(x, y, z)
+    elif op == "fadd":
+        wide = sf.f32_add(x, y)
+    elif op == "fsub":
+        wide = sf.f32_sub(x, y)
+    elif op == "fmul":
+        wide = sf.f32_mul(x, y)
+    else:
+        raise ValueError(op)
+    flags = _flags()
+    if flags & (pf.NX | pf.OF | pf.UF):
+        return None
+    sf.set_exception_flags(0)
+    return _bits(sf.f32_to_bf16(wide)), flags | _flags()
+
+
+def packed_bf16_check(op, rm, rs1, rs2, rd):
+    """Faults of the routine on the elements of one BF16 lane where SoftFloat's binary32 path is
+    exact, and the number of elements compared."""
+    if op not in pf.FUSED and op not in ("fadd", "fsub", "fmul", "feq", "flt", "fle"):
+        return [], 0
+    faults = []
+    compared = 0
+    for index in range(2):
+        a, b, c = pf.element(rs1, index), pf.element(rs2, index), pf.element(rd, index)
+        wide = binary32_bf16(op, rm, a, b, c)
+        if wide is None:
+            continue
+        compared += 1
+        element, flags = pf.packed(pf.BF16, op, rm, a, b, c)
+        element &= 1 if op in ("feq", "flt", "fle") else 0xFFFF
+        if (element, flags) != wide:
+            faults.append(f"{op}.bf2 rm {rm} element {a:04x} {b:04x} {c:04x}: routine {element:04x}/{flags:02x}, "
+                          f"softfloat through binary32 {wide[0]:04x}/{wide[1]:02x}")
+    return faults, compared

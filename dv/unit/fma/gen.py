@@ -362,11 +362,18 @@ class OracleError(Exception):
     pass
 
 
+BF16_COMPARED = [0]
+
+
 def packed_reference(fmt, op, rm, a, b, c, select):
-    """FP16 from SoftFloat, which the rounding routine must match on the same vector; BF16 from
-    the routine."""
+    """FP16 from SoftFloat, which the rounding routine must match on the same vector. BF16 from
+    the routine, which must match SoftFloat wherever its binary32 arithmetic is exact."""
     routine = pf.packed(fmt, op, rm, a, b, c, select)
     if fmt is pf.BF16:
+        faults, compared = pr.packed_bf16_check(op, rm, a, b, c)
+        BF16_COMPARED[0] += compared
+        if faults:
+            raise OracleError(faults[0])
         return routine
     softfloat = pr.packed_fp16(op, rm, a, b, c, select)
     if routine != softfloat:
@@ -647,7 +654,8 @@ def main():
                 out.write(f"{a:08x} {b:08x} {c:08x} {r:08x}\n")
     total = sum(counts.values())
     packed = sum(count for key, count in counts.items() if "." in key)
-    print(f"fma vectors: {len(warps)} warps, {total} active lanes, {packed} of them packed")
+    print(f"fma vectors: {len(warps)} warps, {total} active lanes, {packed} of them packed; "
+          f"{BF16_COMPARED[0]} BF16 elements also matched SoftFloat through binary32")
 
 
 if __name__ == "__main__":
