@@ -125,8 +125,9 @@ Packed FP16 and BF16
 Expected FP16 values come from SoftFloat and expected BF16 values from a rounding routine over
 (precision, minimum exponent, maximum exponent), written once in Python for the FMA unit
 testbench and once in C++ for the reference model. Both versions must agree with SoftFloat at
-FP16's parameters on every FP16 vector they are given, and the conversions also agree with
-SoftFloat's BF16 conversions. Every run first asks SoftFloat for sNaN + 1 and infinity x 0 in
+FP16's parameters on every FP16 vector they are given. At BF16's parameters, the arithmetic
+and compares must agree with SoftFloat wherever SoftFloat's binary32 operation on the widened
+elements is exact, because its BF16 conversion then rounds only once. Every run first asks SoftFloat for sNaN + 1 and infinity x 0 in
 FP16 and stops unless both give 0x7E00 with NV, because only its RISC-V build answers so.
 Minimum, maximum and sign injection follow the F extension's rules directly.
 
@@ -135,8 +136,9 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
 
    * - Check
      - Test
-   * - Python and C++ routines against SoftFloat (FP16) and against each other (BF16), every
-       packed operation and rounding mode, random and cancelling operands
+   * - Python and C++ routines against SoftFloat (FP16 and exact binary32 paths of BF16) and
+       against each other (BF16), every packed operation and rounding mode, random and
+       cancelling operands
      - ``fp_crosscheck``
    * - -0 x 5 + -0 and 1 x 1 - 1 in every mode, infinity x 0 + qNaN, infinities that cancel,
        products that round up to the smallest normal with and without UF, overflow by mode,
