@@ -127,7 +127,8 @@ Expected FP16 values come from SoftFloat and expected BF16 values from a roundin
 testbench and once in C++ for the reference model. Both versions must agree with SoftFloat at
 FP16's parameters on every FP16 vector they are given. At BF16's parameters, the arithmetic
 and compares must agree with SoftFloat wherever SoftFloat's binary32 operation on the widened
-elements is exact, because its BF16 conversion then rounds only once. Every run first asks SoftFloat for sNaN + 1 and infinity x 0 in
+elements is exact, because its BF16 conversion then rounds only once, and the BF16 conversions
+must agree with SoftFloat's. Every run first asks SoftFloat for sNaN + 1 and infinity x 0 in
 FP16 and stops unless both give 0x7E00 with NV, because only its RISC-V build answers so.
 Minimum, maximum and sign injection follow the F extension's rules directly.
 

@@ -224,7 +224,7 @@ def packed_reference(name, rm, a, b, c):
     fmt = pf.FP16 if form == "h2" else pf.BF16
     routine = pf.packed(fmt, PACKED_OPS[op], rm, a, b, c, c & 1)
     if form == "bf2":
-        faults, _ = pr.packed_bf16_check(PACKED_OPS[op], rm, a, b, c)
+        faults, _ = pr.packed_bf16_check(PACKED_OPS[op], rm, a, b, c, c & 1)
         return routine, (faults[0] if faults else None)
     softfloat = pr.packed_fp16(PACKED_OPS[op], rm, a, b, c, c & 1)
     if routine == softfloat:

@@ -146,9 +146,25 @@ def binary32_bf16(op, rm, a, b, c):
     return _bits(sf.f32_to_bf16(wide)), flags | _flags()
 
 
-def packed_bf16_check(op, rm, rs1, rs2, rd):
+def packed_bf16_check(op, rm, rs1, rs2, rd, select=0):
     """Faults of the routine on the elements of one BF16 lane where SoftFloat's binary32 path is
-    exact, and the number of elements compared."""
+    exact, and the number of elements compared. Conversions are compared with SoftFloat's own."""
+    if op == "fcvt.p.s":
+        faults = []
+        for source in (rs1, rs2):
+            _start(rm)
+            wide = _bits(sf.f32_to_bf16(_s(source))), _flags()
+            if pf.narrow(pf.BF16, source, rm) != wide:
+                faults.append(f"fcvt.bf2.s rm {rm} of {source:08x}: routine {pf.narrow(pf.BF16, source, rm)}, "
+                              f"softfloat {wide}")
+        return faults, 2
+    if op == "fcvt.s.p":
+        _start(rm)
+        source = pf.element(rs1, select)
+        wide = _bits(sf.bf16_to_f32(sf.BFloat16.from_bytes(source.to_bytes(2, "big")))), _flags()
+        if pf.widen(pf.BF16, source) != wide:
+            return [f"fcvt.s.bf2 of {source:04x}: routine {pf.widen(pf.BF16, source)}, softfloat {wide}"], 1
+        return [], 1
     if op not in pf.FUSED and op not in ("fadd", "fsub", "fmul", "feq", "flt", "fle"):
         return [], 0
     faults = []

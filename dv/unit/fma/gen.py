@@ -370,7 +370,7 @@ def packed_reference(fmt, op, rm, a, b, c, select):
     the routine, which must match SoftFloat wherever its binary32 arithmetic is exact."""
     routine = pf.packed(fmt, op, rm, a, b, c, select)
     if fmt is pf.BF16:
-        faults, compared = pr.packed_bf16_check(op, rm, a, b, c)
+        faults, compared = pr.packed_bf16_check(op, rm, a, b, c, select)
         BF16_COMPARED[0] += compared
         if faults:
             raise OracleError(faults[0])
