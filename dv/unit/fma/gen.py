@@ -494,6 +494,12 @@ def directed_packed(fmt, op):
         out += [(fmt.max_finite, fmt.max_finite, 0), (fmt.max_finite, one, fmt.max_finite),
                 (fmt.max_finite | neg, one + 1, neg), (1, one >> 1 | 1, 0), (1, 1, 0), (1, 1, 1 | neg),
                 (frac_all(fmt), one, 1), (1, one, neg | 1)]
+        # product beyond the largest finite number brought back by the addend, product far below
+        # the smallest subnormal
+        half = (fmt.max_exp + 2) // 2
+        big = (half + fmt.bias) << fmt.frac_bits
+        out += [(big, big, neg | (2 * half - 1 + fmt.bias) << fmt.frac_bits), (big, big | neg, fmt.max_finite),
+                (1, 1, one), (1, 1 | neg, one), (1, 1, neg | 1), (1, 1, 0), (1, 1 | neg, 0), (1, 1, 1)]
         for a in specials[::3]:
             for b in specials[::2]:
                 out.append((a, b, specials[(a + b) % len(specials)]))
@@ -513,6 +519,24 @@ def directed_packed(fmt, op):
                      (quiet, signaling), (signaling, quiet), (signaling, signaling | neg), (quiet, quiet | neg),
                      (quiet | 0x15, one), (signaling | 0x6, one | neg)):
             out.append((a, b, 0))
+    return out
+
+
+def packed_aligned_runs(rng, fmt):
+    """Fused element operands with the addend at every alignment against the product, from runs of
+    ones and zeros so that carries and borrows cross the whole sum."""
+    mask = fmt.quiet_bit * 2 - 1
+    runs = [mask, 0, mask & ~(mask >> 3), mask >> 3, 0x55 & mask]
+    out = []
+    for shift in range(-2 * fmt.precision - 6, 2 * fmt.precision + 6):
+        for _ in range(4):
+            ea = rng.randint(fmt.bias - 4, fmt.bias + 4)
+            eb = rng.randint(fmt.bias - 2, fmt.bias + 2)
+            ec = min(max(ea + eb - fmt.bias - shift, 1), fmt.exp_ones - 1)
+            a = rng.getrandbits(1) * fmt.sign_bit | ea << fmt.frac_bits | rng.choice(runs)
+            b = rng.getrandbits(1) * fmt.sign_bit | eb << fmt.frac_bits | rng.choice(runs)
+            c = rng.getrandbits(1) * fmt.sign_bit | ec << fmt.frac_bits | rng.choice(runs)
+            out.append((a, b, c))
     return out
 
 
@@ -642,6 +666,15 @@ def main():
                     for _ in range(per_setting):
                         emit_packed(name, fmt, bf16, op, rm, frm,
                                     [packed_operands(rng, fmt, op) for _ in range(WARP)])
+        for name, fmt, bf16 in FORMATS:
+            triples = packed_aligned_runs(rng, fmt)
+            for op in ("fmadd", "fnmsub"):
+                vectors = packed_lanes(fmt, op, triples, rng)
+                for start in range(0, len(vectors), WARP):
+                    chunk = vectors[start:start + WARP]
+                    chunk += [packed_operands(rng, fmt, op) for _ in range(WARP - len(chunk))]
+                    for rm, frm in rm_settings():
+                        emit_packed(name, fmt, bf16, op, rm, frm, chunk)
     except OracleError as error:
         sys.exit(f"oracle check failed: {error}")
 
