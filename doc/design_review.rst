@@ -430,8 +430,7 @@ not exist yet says so.
      - The oracle takes special cases by the RISC-V rules, zero signs by IEEE 754 and flags from
        one rounding with tininess after rounding, and is checked against softfloatpy at FP16's
        parameters before it is used for BF16.
-     - FMA unit vectors for each of these cases in both formats and every rounding mode. Not yet
-       written.
+     - FMA unit vectors for each of these cases in both formats and every rounding mode.
    * - DR-51
      - 32 lanes of two elements every two cycles is 32 element operations per cycle per
        partition, not 64.
@@ -446,8 +445,7 @@ not exist yet says so.
      - Each run checks its oracle's NaN answers first and fails otherwise. Minimum, maximum and
        sign injection follow the RISC-V rules as written, with directed vectors on signed zeros
        and on quiet and signaling NaNs.
-     - The oracle self-check at the start of the FMA unit testbench, and its directed vectors. Not yet
-       written.
+     - The oracle self-check at the start of the FMA unit testbench, and its directed vectors.
    * - DR-53
      - fcvt.s.h2 f1, f2, 0 with f2 = 0x7D00_3C00. If the datapath of element 1 received bits 31:16
        of rs1 as for the other packed operations, it would raise NV for its signaling NaN, and the
@@ -455,8 +453,8 @@ not exist yet says so.
      - medium
      - Both 16-bit datapaths receive element k for the widening conversions, so their flags are
        those of element k. The notes now say so.
-     - FMA unit vectors of fcvt.s.h2 and fcvt.s.bf2 with a signaling NaN in the other element,
-       for k = 0 and 1. Not yet written.
+     - FMA unit vectors of fcvt.s.h2 and fcvt.s.bf2 over pairs of special elements (signaling
+       NaNs among them) with k = 0 and 1.
    * - DR-54
      - The widening conversions carry the element to stage 5 past the normalizer, and the stage
        table showed no normalizer there, but an FP16 subnormal (0x0001 is 2^-24, 0x33800000) is a
@@ -464,7 +462,8 @@ not exist yet says so.
      - low
      - No change in the design, which widens in stage 5 with a 10-bit leading-zero count and
        shift of its own. The stage table now shows it.
-     - FMA unit vectors widening 0x0001, 0x03FF and 0x8200 with k = 0 and 1. Not yet written.
+     - FMA unit vectors widening the FP16 subnormals 0x0001, 0x0002 and 0x03FF and their
+       negatives, with k = 0 and 1.
    * - DR-55
      - The overflow rule spoke of a result above the largest finite number without saying after
        rounding, so an oracle written from it gives 0x7C00 with OF for 65510.0 to FP16 in RNE,
@@ -473,8 +472,9 @@ not exist yet says so.
      - The specification now raises OF when the result rounded with an unbounded exponent is
        above the largest finite number. The datapath tests the rounded exponent, so it did not
        change.
-     - FMA unit vectors of these two conversions and the same magnitudes in every rounding mode.
-       Not yet written.
+     - FMA unit vectors of the narrowing conversions at the largest finite number, at the
+       halfway point above it and beyond, in every rounding mode. A source just below the
+       halfway point (65510.0) is not among them yet.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
