@@ -254,6 +254,9 @@ Notes on the 16-bit datapaths:
   ``imm[1]``. Packed functions have bit 5 of ``func`` set.
 - The lane selects the binary32 result or the two elements (or the compare bits) after stage 5,
   and ORs the flags of the two elements.
+- The 16-bit datapaths take their operands and function through AND gates that only packed
+  instructions open. This keeps their load off the operand inputs of the binary32 multiplier,
+  whose first stage has the least slack of the pipe.
 
 Special function unit (``sct_sfu``)
 -----------------------------------
