@@ -143,7 +143,8 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
      - ``fp_crosscheck``
    * - -0 x 5 + -0 and 1 x 1 - 1 in every mode, infinity x 0 + qNaN, infinities that cancel,
        products that round up to the smallest normal with and without UF, overflow by mode,
-       subnormal inputs and results, in both formats
+       subnormal inputs and results, products beyond either end of the range, fused sums
+       with the addend at every alignment, in both formats
      - FMA unit testbench, directed packed vectors in every static and dynamic mode
    * - fmin and fmax of signed zeros and NaNs, compares with quiet and signaling NaNs, sign
        injection passing NaN payloads
@@ -155,6 +156,10 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
    * - Packed arithmetic on both sides of a divergent branch and in a nested group, static
        and dynamic modes, fflags read back after each group
      - ``packed_ops`` (both builds)
+   * - Every packed operation on pseudo-random operands from a generator in each thread,
+       FP16 or BF16 by a random bit of each lane, dynamic mode changing every iteration and
+       each static mode, exact cancellations and fused rounding errors
+     - ``packed_random`` (both builds)
    * - Illegal encodings around custom-3 (unused functions, bit 26, function fields, rm 101
        and 110, frm above 4, widening with rs2 above 1 or bits 14:12 not 000, registers out
        of range) trap with the right cause and PC, and the legal edges complete
