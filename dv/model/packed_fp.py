@@ -304,8 +304,6 @@ def sign_inject(fmt, op, a, b):
 
 # PACKED INSTRUCTIONS
 FUSED = {"fmadd": (False, False), "fmsub": (False, True), "fnmsub": (True, False), "fnmadd": (True, True)}
-OPS = ["fadd", "fsub", "fmul", "fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax", "fcvt.p.s", "fcvt.s.p",
-       "fle", "flt", "feq", "fmadd", "fmsub", "fnmsub", "fnmadd"]
 
 
 def element(x, index):
