@@ -237,7 +237,8 @@ instruction. The scheduler, the collector and the writeback do not see a differe
      - normalize, limited at the format's minimum exponent
    * - 5
      - round, select the result
-     - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2
+     - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2 (with a
+       10-bit leading-zero count and shift of its own for FP16 subnormals)
 
 Notes on the 16-bit datapaths:
 
@@ -246,8 +247,9 @@ Notes on the 16-bit datapaths:
   adder and normalizer are shared by both formats and only the rounding position differs.
 - fcvt.h2.s and fcvt.bf2.s place the 24-bit binary32 significand in the sum field at stage 2 and
   skip the adder, so the conversion is rounded by the same normalizer and rounder.
-- For fcvt.s.h2 and fcvt.s.bf2 the datapath of element 0 receives element k of rs1 and carries it
-  unchanged to stage 5, where it is widened to binary32.
+- For fcvt.s.h2 and fcvt.s.bf2 both datapaths receive element k of rs1, so that their flags
+  agree, and carry it unchanged to stage 5. There it is widened to binary32, and the lane takes
+  the widened value of element 0.
 - The micro-op carries the format in ``imm[0]`` and, for the widening conversions, k in
   ``imm[1]``. Packed functions have bit 5 of ``func`` set.
 - The lane selects the binary32 result or the two elements (or the compare bits) after stage 5,
