@@ -102,8 +102,8 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
    * - sct_fma_chk
      - each rounding mode and dynamic rounding; subnormal in and out; quiet and signaling NaN;
        infinity; zero times infinity; infinity cancel; conversion out of range; exact zero sum;
-       the NV, OF, UF and NX flags; each packed operation in each format (``c_*_h2``,
-       ``c_*_bf2``)
+       the NV, OF, UF and NX flags; for FP16 and BF16 each packed operation, and the same
+       mode, input, NaN, zero-sum and flag cases (``c_h2_*``, ``c_bf2_*``)
      - FMA unit testbench, ``fp_ops``
    * - sct_sfu_chk
      - each rounding mode; subnormal in (exact and approximate) and out; NaN and infinity in;
