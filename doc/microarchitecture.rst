@@ -302,7 +302,8 @@ Memory instructions (``sct_lsu_evt_if``)
      * - Global store
        - the warp's store error mask, with the same flag
      * - Shared load, store or atomic
-       - a register beside shared memory, which holds one instruction at a time
+       - the instruction's own registers in shared memory, from the hand-over to the
+         writeback (see Shared memory)
      * - No lane left to access
        - the retirement that the check stage sends itself
 
@@ -417,6 +418,157 @@ presented AR stays on the channel until taken.
      - allocation, if a stale MSHR of the line lacks data
      - that MSHR no longer lacks data
 
+Shared memory (``sct_lsu_smem``)
+--------------------------------
+
+Shared memory has 32 banks of one 32-bit word. Byte address ``a`` (the CTA's window base
+already added) is in bank ``a[6:2]`` at row ``a >> 7``. Each bank is a single-port RAM behind
+the RAM wrapper, placed on ``fakeram7_256x32`` macros in both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Rows per bank
+     - Macros per bank
+     - Macros
+   * - Small (16 KB)
+     - 128, in rows 0 to 127 of one macro
+     - 1
+     - 32
+   * - Large (64 KB)
+     - 512
+     - 2
+     - 64
+
+The platform has no shallower 32-bit macro, so half of each Small macro is unused. The macros
+have no write mask and a registered read, so a bank does either one read or one whole-word write
+in a cycle, and read data appear in the next cycle.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``free_o``
+     - out
+     - the waiting register is empty, so an instruction can be handed over (registered)
+   * - ``start_i``, ``inst_i``, ``lanes_i``, ``addr_i``, ``data_i``, ``trap_i``
+     - in
+     - hand-over of one shared instruction: its micro-op, the lanes to access (never empty), the
+       byte addresses in shared memory, the store or atomic operands, and its failed lanes
+   * - ``wb_valid_o``, ``wb_part_o``, ``wb_o``, ``wb_trap_o``
+     - out
+     - the writeback of the oldest finished instruction, with its failed lanes
+   * - ``wb_gnt_i``
+     - in
+     - the writeback is taken in this cycle
+   * - ``round_o``, ``busy_o``
+     - out
+     - counter strobes, registered
+
+Pipeline
+~~~~~~~~
+
+An instruction passes these registers:
+
+- Waiting register. The check stage hands over one instruction a cycle with ``start_i`` while
+  ``free_o`` is high. ``free_o`` is the inverse of the waiting register's valid bit, a registered
+  signal. An instruction goes straight into the round register when that register is empty or
+  starts the last round of its instruction in the same cycle, and nothing waits. Otherwise it
+  waits, and it moves into the round register in the cycle the round register starts its last
+  round. The first round of an instruction therefore follows the last round of the previous one
+  with no idle cycle.
+- Round register (R). It holds the instruction's bank, row and byte per lane, its store data and
+  its pending lanes. Each cycle it selects one round and accesses the banks.
+- Data stage (D), one cycle after the round. Read data return, load and atomic values are placed
+  into the gather register, and a read-modify-write round writes its modified words.
+- Gather and result registers. The writeback of an instruction whose last round is in D is
+  presented from D itself, through the gather register's lanes from earlier rounds. The result
+  register and the gather register hold a finished instruction whose writeback is not granted.
+
+A conflict-free instruction handed over in cycle t has its round in t+1 and presents its
+writeback in t+2. The busy registers are the waiting, round, data-stage, gather and result
+registers, and each has a valid bit that reset clears.
+
+Rounds
+~~~~~~
+
+- In each bank the lead is the lowest pending lane. A load or store round serves, in every bank
+  at once, the pending lanes that access the lead's word. Loads of one word are served together
+  (broadcast), and stores to one word are merged, the highest lane taking a byte written by
+  several lanes. An atomic round serves only the lead of each bank, so several lanes on one word
+  are performed one per round in increasing lane order.
+- Without a pending write (below), an instruction takes as many rounds as the largest number of
+  distinct words that its lanes access in one bank, or for an atomic the largest number of
+  lanes in one bank. A k-way conflict costs k rounds, a broadcast one, and 32 lanes of one
+  atomic on one word 32 rounds.
+- Loads read in their round. Word stores write in their round, with no read. Sub-word stores and
+  atomics read in their round and write the modified word in D, one cycle later.
+- A bank written in D by a read-modify-write round has no port left for the round of that cycle.
+  That round may still read the word being written: it takes the written value from a forward
+  register instead of the bank, and its lanes are served. Its lanes that use the bank in any
+  other way (another word, or a word store) stay pending for a later round, while its lanes in
+  other banks are served. A read-modify-write round therefore holds a bank for a second cycle
+  only where the next round uses it, and then costs one round more.
+- A cycle in which every pending lane waits on such a write serves nothing and is not a round.
+- 32 lanes adding to one word take 32 rounds in 32 consecutive cycles: each round reads the word
+  through the forward register while the previous round writes it.
+
+The conflict logic is computed from the round register alone (bank and row compares of every
+pair of lanes, the lowest pending lane of each bank by a prefix OR, and the lead's row per
+bank), and bank addresses and write enables of a round depend on no signal from outside shared
+memory.
+
+Result register
+~~~~~~~~~~~~~~~
+
+- ``wb_valid_o`` shows, in this order: the result register, the gather register when it holds a
+  finished instruction, or D when it holds the last round of an instruction.
+- An instruction presented from D and not granted goes to the result register. One that
+  finishes in D while the result register is full stays in the gather register, which then holds
+  it. Rounds of later instructions go on while only the result register is full.
+- The round register starts no round while the gather register holds an instruction, or while
+  the result register is full and D holds a last round (the gather register may hold that
+  instruction in the next cycle). No lane is lost however long the grant is held off, and the
+  waiting register fills and ``free_o`` falls.
+- A shared or atomic instruction writes back once with all its lanes (``whole`` set). A store
+  writes back with no lanes and retires when written: its last write is done in its last round
+  or, for a sub-word store, in D, which is no later than the cycle its writeback is presented.
+- Lanes that failed the misaligned or shared range check travel with their instruction through
+  every register above (``trap_i`` at the hand-over) and leave on ``wb_trap_o`` with its
+  writeback, so the trap is reported at the instruction's retirement. An instruction that has
+  no lane left to access is retired by the check stage and never reaches shared memory.
+
+Order of shared accesses
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Shared memory performs instructions in the order in which the check stage hands them over,
+  which follows issue order within each warp. Every access of an instruction is performed after
+  every access of the instructions handed over before it and before every access of the ones
+  after it. A read forwarded from a pending write reads the value written.
+- Results are granted in the same order, at most one a cycle. A granted result is presented on
+  its partition's writeback port (``wb[p].valid``) from the next cycle, so the order in which
+  shared instructions are first presented on the LSU writeback ports, over both partitions, is
+  the order in which they were performed. Two shared instructions are never first presented in
+  the same cycle. Their ``last`` writebacks may complete in another order between the two
+  partitions of the Large build, because each partition's port waits for its own ``ready``.
+- For stores and atomics of different warps to one word this gives one order: the order of first
+  presentation. A shared load returns the value left by every shared store and atomic presented
+  before it and by none presented after it.
+
+Counters
+~~~~~~~~
+
+Shared memory strobes two counters of the control registers: ``SMEM_ROUNDS`` in each cycle a
+round serves at least one lane, and ``SMEM_BUSY`` in each cycle any of its registers holds an
+instruction. A stream of n conflict-free loads or word stores, with every writeback granted when
+presented, counts n rounds and n + 1 busy cycles.
+
 Writeback and retire classes
 ----------------------------
 
@@ -465,3 +617,11 @@ participation mask and a 32-bit arrival mask, so one partition of 16 warps holds
   a warp's barriers at once, which a RAM could only do with a row-valid bit per warp;
 - a RAM would hold 16 rows of 1,024 bits, a quarter of the depth of the shallowest wide macro
   (64 rows of 256 bits), so its four macros would stand three-quarters empty.
+
+Shared memory is the one array at the limit that goes on macros. A Small bank holds exactly
+4,096 bits, and in flops the 32 banks were 131,072 flops, an LSU of about 727,000 cells in
+``make synth`` and a layout (``make pnr-lsu``) that stopped on routing congestion even with the
+banks cut to 2 KB. The wrapper's ``MACRO`` parameter places such an array on a macro whatever
+its size. The pipeline registers of shared memory stay in flops (the waiting and round
+registers, the data stage, the forward register, and the gather and result registers, each
+about 1,000 to 1,600 bits).
