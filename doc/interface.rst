@@ -756,6 +756,16 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
      - ATOMICS
      - RO
      - requests accepted by the atomic port
+   * - 0x160
+     - SMEM_ROUNDS
+     - RO
+     - shared-memory rounds: cycles in which shared memory serves at least one lane of a shared
+       load, store or atomic
+   * - 0x164
+     - SMEM_BUSY
+     - RO
+     - cycles in which shared memory holds at least one shared instruction, from the cycle after
+       its hand-over by the LSU to the cycle its writeback is granted
 
 Partition 1 counters read zero in the Small build. The C header ``sw/sct_regs.h`` gives the same
 map.

@@ -31,6 +31,8 @@
 #define SCT_REG_AXI_RD_BEATS   0x150u
 #define SCT_REG_AXI_WR_BEATS   0x154u
 #define SCT_REG_ATOMICS        0x158u
+#define SCT_REG_SMEM_ROUNDS    0x160u
+#define SCT_REG_SMEM_BUSY      0x164u
 
 /* ID fields */
 #define SCT_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)

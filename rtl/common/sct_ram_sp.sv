@@ -2,6 +2,7 @@
 module sct_ram_sp #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 256,
+    parameter  bit          MACRO  = 1'b0,  // macros at any size
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -23,7 +24,7 @@ module sct_ram_sp #(
   localparam int unsigned COLS = WIDTH / MACRO_W;
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
 
-  if (BITS <= FLOP_LIMIT) begin : g_flops
+  if (BITS <= FLOP_LIMIT && !MACRO) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
 
     // Contents are never reset; readers must not depend on them before a write.

@@ -10,10 +10,14 @@ interface sct_perf_mem_if;
   logic                    dcache_hit;  // l1d, per load line request
   logic                    dcache_miss;
   logic                    atomic;  // l1d, per request on the atomic port
+  logic                    smem_round;  // lsu, per shared-memory round
+  logic                    smem_busy;  // lsu, per cycle with a shared instruction held
 
-  modport lsu(output replay);
+  modport lsu(output replay, smem_round, smem_busy);
   modport fetch(output icache_hit, icache_miss);
   modport l1d(output dcache_hit, dcache_miss, atomic);
-  modport regs(input replay, icache_hit, icache_miss, dcache_hit, dcache_miss, atomic);
+  modport regs(
+      input replay, icache_hit, icache_miss, dcache_hit, dcache_miss, atomic, smem_round, smem_busy
+  );
 
 endinterface

@@ -103,6 +103,7 @@ module sct_lsu
   logic smem_wb_valid;
   logic [PART_W-1:0] smem_wb_part;
   lsu_wb_t smem_wb;
+  lsu_trap_t smem_wb_trap;
   logic smem_wb_gnt;
   logic [NUM_WARPS-1:0] store_busy;
 
@@ -302,13 +303,6 @@ module sct_lsu
   assign c_trap.mask = (c_mis_q != '0) ? c_mis_q : c_range_q;
   assign c_trap.cause = (c_mis_q == '0) ? CAUSE_SHARED_RANGE :
       (c_inst_q.mem.kind == MEM_LOAD) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
-
-  // Shared memory takes one instruction at a time, so one register keeps its failed lanes.
-  lsu_trap_t smem_trap_q;
-
-  always_ff @(posedge clk_i) begin
-    if (smem_start) smem_trap_q <= c_trap;
-  end
 
   // STORE LINE IMAGE
   logic [ LINE_BITS-1:0] store_data;
@@ -595,10 +589,14 @@ module sct_lsu
       .lanes_i   (c_go_q),
       .addr_i    (c_addr_q),
       .data_i    (c_data_q),
+      .trap_i    (c_trap),
       .wb_valid_o(smem_wb_valid),
       .wb_part_o (smem_wb_part),
       .wb_o      (smem_wb),
-      .wb_gnt_i  (smem_wb_gnt)
+      .wb_trap_o (smem_wb_trap),
+      .wb_gnt_i  (smem_wb_gnt),
+      .round_o   (perf.smem_round),
+      .busy_o    (perf.smem_busy)
   );
 
   // Q_RETIRE writeback of an instruction whose lanes all trapped
@@ -654,7 +652,7 @@ module sct_lsu
       .smem_valid_i(smem_wb_valid),
       .smem_part_i(smem_wb_part),
       .smem_wb_i(smem_wb),
-      .smem_trap_i(smem_trap_q),
+      .smem_trap_i(smem_wb_trap),
       .smem_gnt_o(smem_wb_gnt),
       .local_valid_i(q_valid_q && (q_kind_q == Q_RETIRE)),
       .local_part_i(q_inst_q.part),

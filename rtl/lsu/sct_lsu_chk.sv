@@ -47,8 +47,19 @@ module sct_lsu_chk
     input lane_mask_t addr_mis,
     input lane_mask_t addr_range,
 
-    // SHARED WRITEBACK
-    input logic smem_done,
+    // SHARED HAND-OVER AND RESULT
+    input logic             smem_free,
+    input logic             smem_wb_valid,
+    input logic             smem_wb_gnt,
+    input lane_mask_t       smem_wb_mask,
+    input warp_data_t       smem_wb_data,
+    input lsu_trap_t        smem_wb_trap,
+    input warp_id_t         smem_start_warp,
+    input word_t            smem_start_pc,
+    input warp_id_t         smem_out_warp,
+    input word_t            smem_out_pc,
+    input logic             smem_res_valid,
+    input logic             smem_gather_hold,
 
     // COVERED EVENTS
     input logic             line_split,
@@ -61,10 +72,11 @@ module sct_lsu_chk
     input logic             smem_load,
     input logic             smem_atomic,
     input lane_mask_t       smem_served,
-    input logic       [4:0] smem_bank  [WARP_SIZE],
 
     // SHARED ROUNDS
-    input lane_mask_t smem_pend
+    input lane_mask_t        smem_pend,
+    input lane_mask_t        smem_blocked,
+    input logic       [31:2] smem_word   [WARP_SIZE]
 );
 
   default clocking @(posedge clk_i);
@@ -89,18 +101,70 @@ module sct_lsu_chk
   a_replay_no_fault :
   assert property (addr_valid && addr_replay |-> (addr_mis == '0) && (addr_range == '0));
 
-  // The failed lanes of one shared instruction wait beside shared memory, so the next one may
-  // start only when the previous one writes back.
-  logic smem_busy_q;
+  // SHARED HAND-OVER
+  a_smem_start_free :
+  assert property (smem_start |-> smem_free);
+  a_smem_start_lanes :
+  assert property (smem_start |-> smem_lanes != '0);
+
+  // SHARED RESULT HELD UNTIL GRANTED
+  a_smem_wb_held :
+  assert property (smem_wb_valid && !smem_wb_gnt |=> smem_wb_valid && $stable(
+      smem_wb_mask
+  ) && $stable(
+      smem_wb_data
+  ) && $stable(
+      smem_wb_trap
+  ) && $stable(
+      smem_out_warp
+  ) && $stable(
+      smem_out_pc
+  ));
+  a_smem_gnt_valid :
+  assert property (smem_wb_gnt |-> smem_wb_valid);
+  // No round starts while the gather register holds a finished instruction.
+  a_smem_hold_stall :
+  assert property (smem_gather_hold |-> !smem_issue);
+  a_smem_hold_behind_result :
+  assert property (smem_gather_hold && !$past(smem_gather_hold) |-> smem_res_valid || $past(
+      smem_res_valid
+  ));
+
+  // SHARED RESULTS IN HAND-OVER ORDER
+  // Four instructions at most are held: waiting, round, gather or data stage, and result.
+  localparam int unsigned SMEM_HELD = 4;
+
+  warp_id_t smem_order_warp_q[SMEM_HELD];
+  word_t    smem_order_pc_q  [SMEM_HELD];
+  logic [2:0] smem_count_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) smem_busy_q <= 1'b0;
-    else if (smem_start) smem_busy_q <= 1'b1;
-    else if (smem_done) smem_busy_q <= 1'b0;
+    if (!rst_ni) begin
+      smem_count_q <= '0;
+    end else begin
+      smem_count_q <= smem_count_q + 3'(smem_start) - 3'(smem_wb_gnt);
+      for (int i = 0; i < SMEM_HELD; i++) begin
+        logic [2:0] slot;
+
+        slot = smem_wb_gnt ? 3'(i + 1) : 3'(i);
+        if (smem_start && (slot == smem_count_q)) begin
+          smem_order_warp_q[i] <= smem_start_warp;
+          smem_order_pc_q[i]   <= smem_start_pc;
+        end else if (smem_wb_gnt && (i + 1 < SMEM_HELD)) begin
+          smem_order_warp_q[i] <= smem_order_warp_q[i+1];
+          smem_order_pc_q[i]   <= smem_order_pc_q[i+1];
+        end
+      end
+    end
   end
 
-  a_smem_one_instruction :
-  assert property (smem_start |-> !smem_busy_q || smem_done);
+  a_smem_held_bound :
+  assert property (smem_count_q <= 3'(SMEM_HELD));
+  a_smem_wb_held_instruction :
+  assert property (smem_wb_valid |-> smem_count_q != '0);
+  a_smem_wb_order :
+  assert property (smem_wb_valid |-> (smem_out_warp == smem_order_warp_q[0]) &&
+                   (smem_out_pc == smem_order_pc_q[0]));
 
   // EVENTS
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_part
@@ -141,15 +205,7 @@ module sct_lsu_chk
   assert property (lit_final |-> lit_valid[lit_final_idx] && !retired_q[lit_final_idx]);
 
   // SHARED ROUNDS
-  // Lanes are compared by their own copy of the word addresses taken at the start.
-  logic [31:2] smem_word_q[WARP_SIZE];
-
-  always_ff @(posedge clk_i) begin
-    if (smem_start) begin
-      for (int l = 0; l < WARP_SIZE; l++) smem_word_q[l] <= smem_addr[l][31:2];
-    end
-  end
-
+  // Word addresses are those of the round register.
   logic lead_missed;
   logic served_idle;
   logic rows_mixed;
@@ -157,7 +213,7 @@ module sct_lsu_chk
 
   always_comb begin
     lead_missed = 1'b0;
-    served_idle = (smem_served & ~smem_pend) != '0;
+    served_idle = (smem_served & ~smem_pend) != '0 || (smem_served & smem_blocked) != '0;
     rows_mixed  = 1'b0;
     word_split  = 1'b0;
     for (int l = 0; l < WARP_SIZE; l++) begin
@@ -165,16 +221,16 @@ module sct_lsu_chk
 
       lowest = smem_pend[l];
       for (int k = 0; k < l; k++) begin
-        if (smem_pend[k] && (smem_word_q[k][6:2] == smem_word_q[l][6:2])) lowest = 1'b0;
+        if (smem_pend[k] && (smem_word[k][6:2] == smem_word[l][6:2])) lowest = 1'b0;
       end
-      if (lowest && !smem_served[l]) lead_missed = 1'b1;
+      if (lowest && !smem_blocked[l] && !smem_served[l]) lead_missed = 1'b1;
       for (int k = 0; k < WARP_SIZE; k++) begin
-        if ((k != l) && (smem_word_q[k][6:2] == smem_word_q[l][6:2]) && smem_served[l]) begin
-          if (smem_served[k] && (smem_atomic || (smem_word_q[k] != smem_word_q[l]))) begin
+        if ((k != l) && (smem_word[k][6:2] == smem_word[l][6:2]) && smem_served[l]) begin
+          if (smem_served[k] && (smem_atomic || (smem_word[k] != smem_word[l]))) begin
             rows_mixed = 1'b1;
           end
           if (!smem_atomic && smem_pend[k] && !smem_served[k] &&
-              (smem_word_q[k] == smem_word_q[l])) begin
+              (smem_word[k] == smem_word[l])) begin
             word_split = 1'b1;
           end
         end
@@ -182,7 +238,8 @@ module sct_lsu_chk
     end
   end
 
-  // The lowest pending lane of a bank is served in every round.
+  // The lowest pending lane of a bank is served in every round, unless the bank is written by the
+  // data stage and the lane does not read the written word.
   a_smem_lead :
   assert property (smem_issue |-> !lead_missed);
   a_smem_served_pending :
@@ -195,12 +252,12 @@ module sct_lsu_chk
   assert property (smem_issue |-> !word_split);
 
   // COVER POINTS
-  // Shared rounds are counted from the start of each instruction.
+  // Shared rounds are counted per instruction in the round register.
   logic [5:0] rounds_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || smem_start) rounds_q <= '0;
-    else if (smem_issue) rounds_q <= rounds_q + 6'd1;
+    if (!rst_ni || (smem_issue && ((smem_pend & ~smem_served) == '0))) rounds_q <= '0;
+    else if (smem_issue && (smem_served != '0)) rounds_q <= rounds_q + 6'd1;
   end
 
   logic one_word;
@@ -214,7 +271,9 @@ module sct_lsu_chk
     bank_shared = 1'b0;
     for (int l = 0; l < WARP_SIZE; l++) begin
       for (int k = l + 1; k < WARP_SIZE; k++) begin
-        if (smem_served[l] && smem_served[k] && (smem_bank[l] == smem_bank[k])) bank_shared = 1'b1;
+        if (smem_served[l] && smem_served[k] && (smem_word[l][6:2] == smem_word[k][6:2])) begin
+          bank_shared = 1'b1;
+        end
       end
     end
   end
@@ -264,7 +323,18 @@ bind sct_lsu sct_lsu_chk u_chk (
     .addr_replay  (addr_inst_q.replay),
     .addr_mis     (addr_mis),
     .addr_range   (addr_range),
-    .smem_done    (smem_wb_valid && smem_wb_gnt),
+    .smem_free       (smem_free),
+    .smem_wb_valid   (smem_wb_valid),
+    .smem_wb_gnt     (smem_wb_gnt),
+    .smem_wb_mask    (smem_wb.mask),
+    .smem_wb_data    (smem_wb.data),
+    .smem_wb_trap    (smem_wb_trap),
+    .smem_start_warp (u_smem.inst_i.warp),
+    .smem_start_pc   (u_smem.inst_i.pc),
+    .smem_out_warp   (u_smem.out_head.inst.warp),
+    .smem_out_pc     (u_smem.out_head.inst.pc),
+    .smem_res_valid  (u_smem.res_valid_q),
+    .smem_gather_hold(u_smem.gather_hold_q),
     .line_split   (chk_line_split),
     .mis_trap     (chk_mis_trap),
     .smem_start   (u_smem.start_i),
@@ -275,6 +345,7 @@ bind sct_lsu sct_lsu_chk u_chk (
     .smem_load    (u_smem.is_load),
     .smem_atomic  (u_smem.is_atomic),
     .smem_served  (u_smem.served),
-    .smem_bank    (u_smem.bank_q),
-    .smem_pend    (u_smem.pend_q)
+    .smem_pend    (u_smem.pend_q),
+    .smem_blocked (u_smem.blocked),
+    .smem_word    (u_smem.round_word)
 );

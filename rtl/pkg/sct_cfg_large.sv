@@ -8,6 +8,7 @@ package sct_cfg_pkg;
   localparam int unsigned RF_BANK_ROWS = 128;  // rows of 1024 bits per bank
   localparam int unsigned REG_GRANULES = RF_BANK_ROWS / 2;  // per partition
   localparam int unsigned SMEM_BYTES = 65536;
+  localparam bit SMEM_MACROS = 1'b1;  // banks on 256 x 32 macros
   localparam int unsigned L1D_BYTES = 32768;
   localparam int unsigned ICACHE_BYTES = 16384;
   localparam int unsigned BUILD_ID = 1;

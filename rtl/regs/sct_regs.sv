@@ -36,6 +36,7 @@ module sct_regs
   localparam logic [9:0] ADDR_TRAP_MASK = 10'h006;
   localparam logic [9:0] ADDR_TRAP_PC = 10'h007;
   localparam logic [9:0] ADDR_COUNTER_BASE = 10'h040;  // byte offset 0x100
+  localparam logic [9:0] ADDR_SMEM_BASE = 10'h058;  // byte offset 0x160, after a gap at 0x15C
 
   localparam logic [15:0] ID_MAGIC = 16'h5C7A;
   localparam logic [7:0] ID_VERSION = 8'h10;  // release 1.0
@@ -66,6 +67,8 @@ module sct_regs
     CNT_AXI_RD_BEATS,
     CNT_AXI_WR_BEATS,
     CNT_ATOMICS,
+    CNT_SMEM_ROUNDS,
+    CNT_SMEM_BUSY,
     NUM_COUNTERS
   } counter_e;
 
@@ -177,10 +180,17 @@ module sct_regs
     event_strobe[CNT_AXI_RD_BEATS] = axi_rd_beat_i;
     event_strobe[CNT_AXI_WR_BEATS] = axi_wr_beat_i;
     event_strobe[CNT_ATOMICS] = perf_mem.atomic;
+    event_strobe[CNT_SMEM_ROUNDS] = perf_mem.smem_round;
+    event_strobe[CNT_SMEM_BUSY] = perf_mem.smem_busy;
   end
 
   // COUNTERS
   logic [31:0] counter_q[NUM_COUNTERS];
+
+  function automatic logic [9:0] counter_addr(input int unsigned index);
+    if (index >= CNT_SMEM_ROUNDS) return ADDR_SMEM_BASE + 10'(index - CNT_SMEM_ROUNDS);
+    return ADDR_COUNTER_BASE + 10'(index);
+  endfunction
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
@@ -222,7 +232,7 @@ module sct_regs
         // Select by compare, so that no index runs past the last counter.
         mapped = 1'b0;
         for (int i = 0; i < NUM_COUNTERS; i++) begin
-          if (word_addr == ADDR_COUNTER_BASE + 10'(i)) begin
+          if (word_addr == counter_addr(i)) begin
             read_data = counter_q[i];
             mapped = 1'b1;
           end
