@@ -52,7 +52,7 @@ Corner cases of the requirements
    * - Three sources in one bank while a writeback targets that bank
      - collector unit testbench (directed case)
    * - A 32-way shared bank conflict, a broadcast, 32 lanes adding to one shared word
-     - ``smem``
+     - ``smem``, ``smem_add32``; shared-memory unit testbench (values and cycle counts)
    * - An AXI error on one lane of a coalesced load aborts its CTA with misses in flight while
        other warps run on
      - ``axi_err_load``, ``gather_err``
