@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and reported ea
 the case that shows it. A second review of the plan followed later with the same rules, and
 each later change of the architecture (the full-warp LSU input, the divide queue of the integer
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
-collector's bank reads and moves) was reviewed the same way, by a reviewer who had only the requirements and the change. The
+collector's bank reads and moves, the pipelined shared memory on macros) was reviewed the same way, by a reviewer who had only the requirements and the change. The
 table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -413,6 +413,17 @@ not exist yet says so.
      - low
      - The RTL did not change, because the rule describes it.
      - ``fma_peak`` and ``fma_random`` on both builds, with the new assertions.
+   * - DR-60
+     - An atomic writes word V of bank 0 in the data stage while the next load has lane 0 on
+       another word of bank 0 and lane 1 in bank 1, with a third instruction waiting. Judged from
+       the round register alone the load has one round, so the waiting instruction could replace
+       it while lane 0 is still deferred, and the load would write back a stale lane.
+     - medium
+     - The notes define the last round as the one that serves every lane still pending after the
+       deferred lanes are taken out. The RTL already tests it that way, and ``a_smem_round_load``
+       asserts that the round register is never loaded while it holds a pending lane.
+     - Shared-memory unit testbench, directed case ``deferred lane`` (values and cycle counts) and
+       the read-modify-write mix; ``a_smem_round_load`` in every top-level run.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -482,7 +482,9 @@ An instruction passes these registers:
   starts the last round of its instruction in the same cycle, and nothing waits. Otherwise it
   waits, and it moves into the round register in the cycle the round register starts its last
   round. The first round of an instruction therefore follows the last round of the previous one
-  with no idle cycle.
+  with no idle cycle. The last round is the one that serves every lane still pending, once the
+  lanes that wait on a write in D (see Rounds) are taken out, so the round register is never
+  loaded while it holds a pending lane.
 - Round register (R). It holds the instruction's bank, row and byte per lane, its store data and
   its pending lanes. Each cycle it selects one round and accesses the banks.
 - Data stage (D), one cycle after the round. Read data return, load and atomic values are placed

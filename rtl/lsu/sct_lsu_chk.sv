@@ -60,6 +60,8 @@ module sct_lsu_chk
     input word_t            smem_out_pc,
     input logic             smem_res_valid,
     input logic             smem_gather_hold,
+    input logic             smem_round_load,
+    input logic             smem_round_valid,
 
     // COVERED EVENTS
     input logic             line_split,
@@ -106,6 +108,12 @@ module sct_lsu_chk
   assert property (smem_start |-> smem_free);
   a_smem_start_lanes :
   assert property (smem_start |-> smem_lanes != '0);
+
+  // The round register takes an instruction only when its own has no lane left, after the lanes
+  // that wait on a write of the data stage.
+  a_smem_round_load :
+  assert property (smem_round_load |-> !smem_round_valid ||
+                   (smem_issue && ((smem_pend & ~smem_served) == '0)));
 
   // SHARED RESULT HELD UNTIL GRANTED
   a_smem_wb_held :
@@ -335,6 +343,8 @@ bind sct_lsu sct_lsu_chk u_chk (
     .smem_out_pc     (u_smem.out_head.inst.pc),
     .smem_res_valid  (u_smem.res_valid_q),
     .smem_gather_hold(u_smem.gather_hold_q),
+    .smem_round_load (u_smem.take_wait || u_smem.take_input),
+    .smem_round_valid(u_smem.round_valid_q),
     .line_split   (chk_line_split),
     .mis_trap     (chk_mis_trap),
     .smem_start   (u_smem.start_i),

@@ -550,6 +550,25 @@ module tb_lsu_smem;
       if (mem[32'h240 >> 2] != sum) fail("model sum");
     end
 
+    // A load lane deferred by the write of an atomic in the data stage, with a third instruction
+    // waiting behind it
+    begin
+      req_t r;
+
+      batch.delete();
+      r = make_req(MEM_AMO, SIZE_WORD, 1'b0, AMO_ADD, 32'h1);
+      r.addr[0] = 32'h0000_0400;
+      batch.push_back(r);
+      r = make_req(MEM_LOAD, SIZE_WORD, 1'b0, AMO_ADD, 32'h3);
+      r.addr[0] = 32'h0000_0800;
+      r.addr[1] = 32'h0000_0804;
+      batch.push_back(r);
+      r = make_req(MEM_LOAD, SIZE_WORD, 1'b0, AMO_ADD, 32'h1);
+      r.addr[0] = 32'h0000_0400;
+      batch.push_back(r);
+      run_batch("deferred lane", batch, 1);
+    end
+
     // Sub-word stores and atomics followed by reads of the same and other words of their banks
     batch.delete();
     for (int i = 0; i < 40; i++) begin
