@@ -1,8 +1,8 @@
-// Single-port RAM with one-cycle read latency, mapped to PDK macros above 4 Kbit.
+// Single-port RAM with one-cycle read latency, mapped to PDK macros above 4 Kbit or on request.
 module sct_ram_sp #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 256,
-    parameter  bit          MACRO  = 1'b0,  // macros at any size
+    parameter  bit          MACRO  = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,

@@ -17,11 +17,11 @@ module sct_lsu_smem
     input  warp_data_t data_i,
     input  lsu_trap_t  trap_i,   // failed lanes, reported with the writeback
 
-    output logic                 wb_valid_o,
-    output logic    [PART_W-1:0] wb_part_o,
-    output lsu_wb_t              wb_o,
-    output lsu_trap_t            wb_trap_o,
-    input  logic                 wb_gnt_i,
+    output logic                   wb_valid_o,
+    output logic      [PART_W-1:0] wb_part_o,
+    output lsu_wb_t                wb_o,
+    output lsu_trap_t              wb_trap_o,
+    input  logic                   wb_gnt_i,
 
     output logic round_o,
     output logic busy_o
@@ -126,13 +126,14 @@ module sct_lsu_smem
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int l = 0; l < WARP_SIZE; l++) round_word[l] = 30'({round_lanes_q[l].row, round_lanes_q[l].bank});
+    for (int l = 0; l < WARP_SIZE; l++)
+    round_word[l] = 30'({round_lanes_q[l].row, round_lanes_q[l].bank});
   end
 
-  logic       is_atomic;
-  logic       is_word_store;
-  logic       is_rmw;
-  mem_size_e  size;
+  logic      is_atomic;
+  logic      is_word_store;
+  logic      is_rmw;
+  mem_size_e size;
 
   assign is_load = (round_head_q.inst.mem.kind == MEM_LOAD);
   assign is_atomic = (round_head_q.inst.mem.kind != MEM_LOAD) &&
@@ -146,7 +147,7 @@ module sct_lsu_smem
   logic              d_last_q;
   logic              d_rmw_q;
   logic [SBANKS-1:0] d_used_q;
-  row_t              d_row_q     [SBANKS];
+  row_t              d_row_q    [SBANKS];
   logic [SBANKS-1:0] write_pend;
 
   always_comb begin
@@ -223,7 +224,7 @@ module sct_lsu_smem
   assign round_last = ((pend_q & ~served) == '0);
 
   // Per bank, the lead's row, and whether the round reads it through the forward register
-  row_t              bank_row    [SBANKS];
+  row_t              bank_row     [SBANKS];
   logic [SBANKS-1:0] bank_pending;
   logic [SBANKS-1:0] bank_served;
   logic [SBANKS-1:0] bank_forward;
@@ -236,7 +237,8 @@ module sct_lsu_smem
       cand = pend_q & bank_lanes[b];
       lead = cand & ~lower_lanes(cand);
       bank_row[b] = '0;
-      for (int l = 0; l < WARP_SIZE; l++) bank_row[b] = bank_row[b] | (lead[l] ? round_lanes_q[l].row : '0);
+      for (int l = 0; l < WARP_SIZE; l++)
+      bank_row[b] = bank_row[b] | (lead[l] ? round_lanes_q[l].row : '0);
       bank_pending[b] = (cand != '0);
       bank_served[b]  = ((served & bank_lanes[b]) != '0);
       bank_forward[b] = write_pend[b] && bank_served[b];
@@ -245,9 +247,9 @@ module sct_lsu_smem
 
   // Per bank and byte, the highest served lane writing it. An atomic round serves one lane per
   // bank, so the same select gives its operand.
-  logic [3:0] lane_bytes[WARP_SIZE];
-  word_t      bank_src  [   SBANKS];
-  logic [3:0] bank_bytes[   SBANKS];
+  logic  [3:0] lane_bytes[WARP_SIZE];
+  word_t       bank_src  [   SBANKS];
+  logic  [3:0] bank_bytes[   SBANKS];
 
   always_comb begin
     for (int l = 0; l < WARP_SIZE; l++) begin
@@ -265,7 +267,8 @@ module sct_lsu_smem
         lane_mask_t writers;
         lane_mask_t top;
 
-        for (int l = 0; l < WARP_SIZE; l++) writers[l] = served[l] && bank_lanes[b][l] && lane_bytes[l][j];
+        for (int l = 0; l < WARP_SIZE; l++)
+        writers[l] = served[l] && bank_lanes[b][l] && lane_bytes[l][j];
         top = writers & ~upper_lanes(writers);
         for (int l = 0; l < WARP_SIZE; l++) begin
           if (top[l]) bank_src[b][j*8+:8] = bank_src[b][j*8+:8] | round_lanes_q[l].data[j*8+:8];
@@ -278,12 +281,12 @@ module sct_lsu_smem
   // BANKS
   // A bank written by the data stage gives its port to that write. Reads of a stalled round are
   // harmless and are not gated, but its word-store writes are.
-  word_t              bank_rdata  [SBANKS];
-  word_t              d_wdata     [SBANKS];
+  word_t              bank_rdata[SBANKS];
+  word_t              d_wdata   [SBANKS];
   logic  [SBANKS-1:0] bank_ce;
   logic  [SBANKS-1:0] bank_we;
-  row_t               bank_addr   [SBANKS];
-  word_t              bank_wdata  [SBANKS];
+  row_t               bank_addr [SBANKS];
+  word_t              bank_wdata[SBANKS];
 
   always_comb begin
     for (int b = 0; b < SBANKS; b++) begin
@@ -310,15 +313,15 @@ module sct_lsu_smem
   end
 
   // DATA STAGE
-  head_t             d_head_q;
-  lane_mask_t        d_served_q;
-  logic       [ 4:0] d_bank_q     [WARP_SIZE];
-  logic       [ 1:0] d_offset_q   [WARP_SIZE];
-  word_t             d_src_q      [   SBANKS];
-  logic       [ 3:0] d_bytes_q    [   SBANKS];
-  logic [SBANKS-1:0] d_forward_q;
-  word_t             forward_q    [   SBANKS];
-  logic              round_any;
+  head_t                   d_head_q;
+  lane_mask_t              d_served_q;
+  logic       [       4:0] d_bank_q    [WARP_SIZE];
+  logic       [       1:0] d_offset_q  [WARP_SIZE];
+  word_t                   d_src_q     [   SBANKS];
+  logic       [       3:0] d_bytes_q   [   SBANKS];
+  logic       [SBANKS-1:0] d_forward_q;
+  word_t                   forward_q   [   SBANKS];
+  logic                    round_any;
 
   assign round_any = issue && (served != '0);
 
@@ -367,10 +370,10 @@ module sct_lsu_smem
 
   logic      d_atomic;
   mem_size_e d_size;
-  word_t     d_old[SBANKS];
+  word_t     d_old    [SBANKS];
 
   assign d_atomic = (d_head_q.inst.mem.kind != MEM_LOAD) && (d_head_q.inst.mem.kind != MEM_STORE);
-  assign d_size = d_atomic ? SIZE_WORD : d_head_q.inst.mem.size;
+  assign d_size   = d_atomic ? SIZE_WORD : d_head_q.inst.mem.size;
 
   always_comb begin
     for (int b = 0; b < SBANKS; b++) begin
@@ -387,8 +390,8 @@ module sct_lsu_smem
 
   always_comb begin
     for (int l = 0; l < WARP_SIZE; l++) begin
-      word_t       old;
-      logic [15:0] shifted;
+      word_t        old;
+      logic  [15:0] shifted;
 
       old     = d_old[d_bank_q[l]];
       shifted = 16'(old >> (8 * int'(d_offset_q[l])));

@@ -115,7 +115,7 @@ module tb_lsu_smem;
   logic [31:0] mem[WORDS_TOTAL];
 
   function automatic logic [31:0] amo_ref(input amo_op_e op, input logic [31:0] old,
-                                         input logic [31:0] src);
+                                          input logic [31:0] src);
     case (op)
       AMO_SWAP: return src;
       AMO_ADD:  return old + src;
@@ -177,11 +177,11 @@ module tb_lsu_smem;
   // TIMING MODEL
   // Rounds of an instruction from its first possible cycle, with the bank writes that a
   // read-modify-write round leaves for the next cycle.
-  int   model_last_round;  // cycle of the previous instruction's last round
-  bit   model_rmw_written;  // that round was a read-modify-write
-  bit   model_bank_written[32];
-  int   model_word_written[32];
-  int   model_rounds;
+  int model_last_round;  // cycle of the previous instruction's last round
+  bit model_rmw_written;  // that round was a read-modify-write
+  bit model_bank_written[32];
+  int model_word_written[32];
+  int model_rounds;
 
   function automatic int model_rounds_of(input req_t r, input int first);
     lane_mask_t pend;
@@ -241,19 +241,19 @@ module tb_lsu_smem;
   endfunction
 
   // DRIVER AND MONITOR
-  req_t        offer_q      [$];
-  result_t     expect_q     [$];
-  int          handover_at  [$];
-  int          granted_at   [$];
-  int          gap_pct;  // chance of an idle cycle between hand-overs
-  int          grant_pct;
-  bit          grant_hold;
-  int          rounds_seen;
-  int          busy_seen;
-  bit          held_q;
-  lsu_wb_t     held_wb;
-  lsu_trap_t   held_trap;
-  logic [PART_W-1:0] held_part;
+  req_t                   offer_q                                                [$];
+  result_t                expect_q                                               [$];
+  int                     handover_at                                            [$];
+  int                     granted_at                                             [$];
+  int                     gap_pct;  // chance of an idle cycle between hand-overs
+  int                     grant_pct;
+  bit                     grant_hold;
+  int                     rounds_seen;
+  int                     busy_seen;
+  bit                     held_q;
+  lsu_wb_t                held_wb;
+  lsu_trap_t              held_trap;
+  logic      [PART_W-1:0] held_part;
 
   always @(negedge clk) begin
     start <= 1'b0;
@@ -272,7 +272,8 @@ module tb_lsu_smem;
     lsu_inst_t i;
 
     i = e.req.inst;
-    if (wb.warp != i.lwarp || wb_part != i.part || wb.rd != i.rd) fail("writeback of another instruction");
+    if (wb.warp != i.lwarp || wb_part != i.part || wb.rd != i.rd)
+      fail("writeback of another instruction");
     if (wb.rd_we != (i.rd_we && (i.mem.kind != MEM_STORE))) fail("rd_we");
     if (wb.mask != ((i.mem.kind == MEM_STORE) ? '0 : e.req.lanes)) fail("writeback lanes");
     if (!wb.last || !wb.whole) fail("last or whole clear");
@@ -280,8 +281,15 @@ module tb_lsu_smem;
     if (wb_trap != e.req.trap) fail("failed lanes not carried to the writeback");
     for (int l = 0; l < WARP_SIZE; l++) begin
       if (wb.mask[l] && (wb.data[l] !== e.value[l])) begin
-        fail($sformatf("lane %0d: %h, expected %h (kind %0d size %0d addr %h)", l, wb.data[l],
-                       e.value[l], i.mem.kind, i.mem.size, e.req.addr[l]));
+        fail($sformatf(
+             "lane %0d: %h, expected %h (kind %0d size %0d addr %h)",
+             l,
+             wb.data[l],
+             e.value[l],
+             i.mem.kind,
+             i.mem.size,
+             e.req.addr[l]
+             ));
       end
     end
   endfunction
@@ -298,7 +306,8 @@ module tb_lsu_smem;
       end
       if (held_q) begin
         if (!wb_valid) fail("writeback withdrawn initial_value its grant");
-        else if (wb != held_wb || wb_trap != held_trap || wb_part != held_part) fail("held writeback changed");
+        else if (wb != held_wb || wb_trap != held_trap || wb_part != held_part)
+          fail("held writeback changed");
       end
       held_q    <= wb_valid && !wb_gnt;
       held_wb   <= wb;
@@ -332,7 +341,8 @@ module tb_lsu_smem;
       @(posedge clk);
       limit--;
     end
-    if (limit == 0) fail($sformatf("no drain: %0d to offer, %0d held", offer_q.size(), expect_q.size()));
+    if (limit == 0)
+      fail($sformatf("no drain: %0d to offer, %0d held", offer_q.size(), expect_q.size()));
     wait_cycles(4);
   endtask
 
@@ -366,18 +376,27 @@ module tb_lsu_smem;
     busy = last[batch.size()-1] + 1 - h[0];
     for (int i = 0; i < batch.size(); i++) begin
       if (handover_at[i] != h[i]) begin
-        fail($sformatf("%s: instruction %0d handed over in %0d, expected %0d", name, i, handover_at[i], h[i]));
+        fail($sformatf(
+             "%s: instruction %0d handed over in %0d, expected %0d", name, i, handover_at[i], h[i]
+             ));
       end
       if (granted_at[i] != last[i] + 1) begin
-        fail($sformatf("%s: instruction %0d written back in %0d, expected %0d", name, i, granted_at[i],
-                       last[i] + 1));
+        fail($sformatf(
+             "%s: instruction %0d written back in %0d, expected %0d",
+             name,
+             i,
+             granted_at[i],
+             last[i] + 1
+             ));
       end
     end
     expected_span = granted_at[batch.size()-1] - handover_at[0];
     $display("%s: %0d instructions, %0d rounds, writeback span %0d cycles", name, batch.size(),
              rounds_seen, expected_span);
-    if (rounds_seen != model_rounds) fail($sformatf("%s: %0d rounds counted, expected %0d", name, rounds_seen, model_rounds));
-    if (busy_seen != busy) fail($sformatf("%s: %0d busy cycles counted, expected %0d", name, busy_seen, busy));
+    if (rounds_seen != model_rounds)
+      fail($sformatf("%s: %0d rounds counted, expected %0d", name, rounds_seen, model_rounds));
+    if (busy_seen != busy)
+      fail($sformatf("%s: %0d busy cycles counted, expected %0d", name, busy_seen, busy));
   endtask
 
   task automatic run_batch(input string name, input req_t batch[$], input int extra_rounds);
@@ -389,15 +408,19 @@ module tb_lsu_smem;
     check_timing(name, batch);
     // Directly from the stated costs: one cycle per round plus two of latency.
     if (granted_at[batch.size()-1] - handover_at[0] != batch.size() + extra_rounds + 1) begin
-      fail($sformatf("%s: span %0d, expected %0d", name, granted_at[batch.size()-1] - handover_at[0],
-                     batch.size() + extra_rounds + 1));
+      fail($sformatf(
+           "%s: span %0d, expected %0d",
+           name,
+           granted_at[batch.size()-1] - handover_at[0],
+           batch.size() + extra_rounds + 1
+           ));
     end
   endtask
 
   // Lanes in distinct banks, random rows
   function automatic warp_data_t spread_addr(input int size_bytes);
     warp_data_t a;
-    int         perm [$];
+    int         perm[$];
 
     for (int b = 0; b < 32; b++) perm.push_back(b);
     perm.shuffle();
@@ -450,7 +473,7 @@ module tb_lsu_smem;
 
   // SEQUENCE
   initial begin
-    req_t batch      [$];
+    req_t batch       [$];
     int   extra;
     int   first_cycle;
 
@@ -500,7 +523,8 @@ module tb_lsu_smem;
         bank = $urandom_range(31);
         for (int l = 0; l < WARP_SIZE; l++) begin
           if (l < k) r.addr[l] = 32'(((l * 3 + rep) % (WORDS_TOTAL / 32)) * 128 + bank * 4);
-          else if (r.addr[l][6:2] == 5'(bank)) r.addr[l] = r.addr[l] ^ 32'(((bank ^ (l % 32)) | 1) << 2);
+          else if (r.addr[l][6:2] == 5'(bank))
+            r.addr[l] = r.addr[l] ^ 32'(((bank ^ (l % 32)) | 1) << 2);
         end
         batch.push_back(r);
       end
@@ -541,13 +565,13 @@ module tb_lsu_smem;
         r.addr[l] = 32'h0000_0240;
         r.data[l] = 32'(l + 1);
       end
-      initial_value = mem[32'h240 >> 2];
+      initial_value = mem[32'h240>>2];
       batch.push_back(r);
       batch.push_back(make_req(MEM_LOAD, SIZE_WORD, 1'b0, AMO_ADD, '1));
       for (int l = 0; l < WARP_SIZE; l++) batch[1].addr[l] = 32'h0000_0240;
       run_batch("32-lane add", batch, 31);
       sum = initial_value + 32'(WARP_SIZE * (WARP_SIZE + 1) / 2);
-      if (mem[32'h240 >> 2] != sum) fail("model sum");
+      if (mem[32'h240>>2] != sum) fail("model sum");
     end
 
     // A load lane deferred by the write of an atomic in the data stage, with a third instruction
