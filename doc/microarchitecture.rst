@@ -494,8 +494,8 @@ An instruction passes these registers:
   register and the gather register hold a finished instruction whose writeback is not granted.
 
 A conflict-free instruction handed over in cycle t has its round in t+1 and presents its
-writeback in t+2. The busy registers are the waiting, round, data-stage, gather and result
-registers, and each has a valid bit that reset clears.
+writeback in t+2. Each of these registers has a valid bit that reset clears, and reset leaves
+the banks as they are.
 
 Rounds
 ~~~~~~
