@@ -60,6 +60,42 @@ Corner cases of the requirements
      - ``reset_mid_traffic``, ``reset_atomics``, ``reset_traffic_large``, ``reset_early``,
        ``reset_alloc``; every unit testbench resets under traffic
 
+Memory order and shared memory
+------------------------------
+
+These kernels make the refusal, abort or trap timing they are written for and check that it
+happened: a kernel that expects a refusal fails unless the retire trace shows a replay of the
+instruction and the APB replay counter of its resource is non-zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - A load refused for a full miss queue, then a store and a load of the same word by the same
+       thread, the second load's collection delayed by writebacks to its bank
+     - ``mem_order_replay``
+   * - A store refused behind another warp's MSHR of its line, then a load of the same word by the
+       same thread
+     - ``mem_order_store_mshr``
+   * - A load refused with lanes left, then a store to the same words; the load returns the old
+       values and memory ends with the store
+     - ``mem_order_load_store``
+   * - An AXI error aborts a CTA while its warps have refused loads waiting for replay, then a new
+       CTA runs on the same warp slots to completion
+     - ``abort_replay_drain``
+   * - Two traps of one CTA retire in consecutive cycles, with whole and split refills
+     - ``trap_pair``, ``trap_pair_sweep``, ``trap_pair_split``
+   * - Conflict-free shared loads and word stores from every resident warp; the round counter
+       equals the model's count of rounds and the busy counter lies between the rounds and the
+       cycles
+     - ``smem_stream``, ``smem_stream_large``
+   * - Shared stores and atomics of different warps to one word, in any order the specification
+       allows
+     - every kernel with shared accesses (``div_turn_lock_shared``, ``mix_all``, ``smem``); the
+       harness performs shared accesses in the order shared memory takes them and fails if a
+       warp's accesses are taken out of issue order, a lane twice, or an access never
+
 Cover points
 ------------
 

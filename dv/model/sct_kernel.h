@@ -27,6 +27,9 @@ enum CfgType : uint32_t {
   CFG_SPIKE = 14,
   CFG_FILL = 15,
   CFG_PERF_ALU = 16,
+  CFG_EXPECT_REPLAY = 17,
+  CFG_EXPECT_APB = 18,
+  CFG_PERF_SMEM = 19,
 };
 
 struct CfgRecord {
@@ -51,6 +54,8 @@ struct KernelImage {
   std::vector<CfgRecord> expect_done;
   std::vector<CfgRecord> pokes;
   std::vector<CfgRecord> perf;
+  std::vector<CfgRecord> expect_replays;
+  std::vector<CfgRecord> expect_apb;
   bool spike_eligible = false;
   uint32_t entry = 0;
 };

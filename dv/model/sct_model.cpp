@@ -851,8 +851,44 @@ void Model::execute_shared(Warp& w, const Insn& insn, ExecRecord& rec) {
       cause[lane] = CAUSE_SHARED_RANGE;
     }
   }
+  for (int lane = 0; lane < kWarpSize; lane++)
+    if (((group >> lane) & 1) && cause[lane] == 0) rec.shared_mask |= 1u << lane;
+  rec.is_shared = true;
+  if (config.shared_at_start) {
+    // Values come when the checker performs the access in the core's order.
+    if (insn.op != Op::STS && rec.shared_mask != 0) {
+      rec.defer_mask |= rec.shared_mask;
+      rec.defer = Defer::SHARED;
+    }
+  } else {
+    uint32_t undefined = perform_shared(rec, rec.shared_mask);
+    if (undefined != 0) {
+      rec.defer_mask |= undefined;
+      rec.defer = Defer::SMEM_UNDEFINED;
+    }
+  }
+  int best = -1;
   for (int lane = 0; lane < kWarpSize; lane++) {
-    if (!((group >> lane) & 1) || cause[lane] != 0) continue;
+    if (cause[lane] == 0) continue;
+    if (best < 0 || cause_rank(cause[lane]) < cause_rank(cause[best])) best = lane;
+  }
+  if (best >= 0) {
+    rec.trap_cause = cause[best];
+    for (int lane = 0; lane < kWarpSize; lane++) {
+      if (cause[lane] == rec.trap_cause) rec.trap_mask |= 1u << lane;
+      if (cause[lane] != 0) rec.value_mask &= ~(1u << lane);
+    }
+  }
+}
+
+uint32_t Model::perform_shared(ExecRecord& rec, uint32_t lanes) {
+  Cta& cta = ctas[static_cast<size_t>(warps[static_cast<size_t>(rec.warp)].cta)];
+  const Insn& insn = rec.insn;
+  const uint32_t bytes = insn.size;
+  uint32_t undefined = 0;
+  lanes &= rec.shared_mask;
+  for (int lane = 0; lane < kWarpSize; lane++) {
+    if (!((lanes >> lane) & 1)) continue;
     uint32_t addr = rec.addr[lane];
     if (insn.op == Op::LDS) {
       uint32_t value = 0;
@@ -862,10 +898,7 @@ void Model::execute_shared(Warp& w, const Insn& insn, ExecRecord& rec) {
         written = written && cta.smem_written[addr + i];
       }
       rec.value[lane] = insn.sign_ext ? sign_extend(value, static_cast<int>(bytes)) : value;
-      if (!written) {
-        rec.defer_mask |= 1u << lane;
-        rec.defer = Defer::SMEM_UNDEFINED;
-      }
+      if (!written) undefined |= 1u << lane;
     } else if (insn.op == Op::STS) {
       for (uint32_t i = 0; i < bytes; i++) {
         cta.smem[addr + i] = static_cast<uint8_t>(rec.source[lane] >> (8 * i));
@@ -882,18 +915,7 @@ void Model::execute_shared(Warp& w, const Insn& insn, ExecRecord& rec) {
       rec.value[lane] = old;
     }
   }
-  int best = -1;
-  for (int lane = 0; lane < kWarpSize; lane++) {
-    if (cause[lane] == 0) continue;
-    if (best < 0 || cause_rank(cause[lane]) < cause_rank(cause[best])) best = lane;
-  }
-  if (best >= 0) {
-    rec.trap_cause = cause[best];
-    for (int lane = 0; lane < kWarpSize; lane++) {
-      if (cause[lane] == rec.trap_cause) rec.trap_mask |= 1u << lane;
-      if (cause[lane] != 0) rec.value_mask &= ~(1u << lane);
-    }
-  }
+  return undefined;
 }
 
 void Model::execute_fp(Warp& w, const Insn& insn, ExecRecord& rec) {

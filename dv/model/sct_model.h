@@ -72,6 +72,7 @@ struct ModelConfig {
   std::vector<AddrRange> racy;          // global words whose loads may see other threads' timing
   bool lockstep = false;                // values of atomics, racy loads and SFU approximations come from the core
   bool run_past_traps = false;          // standalone: a warp runs on after a trap found at retirement
+  bool shared_at_start = false;         // shared accesses wait for perform_shared instead of acting at issue
 };
 
 struct TrapInfo {
@@ -91,7 +92,7 @@ struct ByteWrite {
 };
 
 // How a destination lane's value is settled when the model cannot know it at issue.
-enum class Defer : uint8_t { NONE, ATOMIC, RACY_LOAD, SFU_APPROX, SMEM_UNDEFINED };
+enum class Defer : uint8_t { NONE, ATOMIC, RACY_LOAD, SFU_APPROX, SMEM_UNDEFINED, SHARED };
 
 struct AtomicRequest {
   uint32_t id = 0;  // {warp slot, lane}
@@ -123,6 +124,8 @@ struct ExecRecord {
   uint8_t fflags = 0;
   bool is_memory = false;
   bool is_global_store = false;
+  bool is_shared = false;
+  uint32_t shared_mask = 0;  // lanes that reach shared memory
 };
 
 struct ConvState {
@@ -202,6 +205,10 @@ class Model {
   void clear_pending(int warp, bool fp, int reg);
   // Apply a settled atomic's effect to the model memory (old value seen at the L2).
   void apply_atomic(uint8_t op, uint32_t addr, uint32_t data, uint32_t old, bool sc_success);
+
+  // Performs lanes of a shared access held back by shared_at_start, in increasing lane order, and
+  // returns the load lanes that read a byte never written.
+  uint32_t perform_shared(ExecRecord& rec, uint32_t lanes);
 
   // Run every CTA to the end without a core, for the standalone runs.
   bool run_standalone(uint64_t max_steps, std::string& error);

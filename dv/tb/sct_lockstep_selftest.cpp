@@ -36,6 +36,7 @@ int main(int argc, char** argv) {
   config.racy = image.racy;
   Model reference(reference_memory, config);
   config.lockstep = true;
+  config.shared_at_start = true;
   Model checked(checked_memory, config);
   Checker checker(checked, report, options, history, 1, 32);
 
@@ -99,6 +100,7 @@ int main(int argc, char** argv) {
           bool fault = ((rec.trap_mask >> lane) & 1) != 0;
           checker.atomic(cycle, AtomicEvent{r.id, r.op, r.addr, r.data, rec.value[static_cast<size_t>(lane)], fault});
         }
+        if (rec.is_shared) checker.shared_start(cycle, 0, slot, pc, rec.shared_mask);
         uint32_t data[kWarpSize];
         for (int lane = 0; lane < kWarpSize; lane++) data[lane] = rec.value[static_cast<size_t>(lane)];
         checker.writeback(cycle, 0, 0, slot, rd, rec.writes_rd, rec.value_mask, false, true, rec.fflags, data);

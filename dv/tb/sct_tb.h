@@ -220,6 +220,8 @@ class Checker {
   void write_response(uint32_t line, uint64_t address_cycle);
   // Trap report of the scheduler (unit 0), an ALU (1) or the LSU (2) on its way to dispatch.
   void trap(uint64_t cycle, int unit, int part, int slot, uint32_t mask, uint32_t pc, uint32_t cause);
+  // Shared memory takes lanes of a warp's shared access, which the model then performs.
+  void shared_start(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t lanes);
   // Ties the cycle's retirements without a result to their instructions, after its trap reports.
   void settle_retirements(uint64_t cycle);
   void finish(uint64_t cycle);
@@ -232,6 +234,11 @@ class Checker {
   uint64_t events = 0;
   uint64_t instructions = 0;
   uint64_t settled_racy = 0;
+  uint64_t shared_issued = 0;     // shared loads and stores with a lane to perform
+  uint64_t shared_rounds = 0;     // their bank rounds by the conflict rules
+  uint64_t shared_rmw = 0;        // shared atomics and sub-word stores
+  uint64_t shared_started = 0;
+  std::map<uint32_t, uint64_t> replays;  // by PC
   std::function<void(int slot, uint32_t pc)> on_issue;
 
  private:
@@ -252,6 +259,13 @@ class Checker {
     uint64_t serial = 0;
     uint64_t cycle = 0;
     int trap = -1;  // index in its CTA's model traps
+    uint32_t shared_done = 0;       // lanes that shared memory has performed
+    uint32_t shared_undefined = 0;  // load lanes that read a byte never written
+  };
+  struct SharedAccess {
+    ExecRecord rec;
+    uint64_t serial = 0;
+    uint32_t left = 0;
   };
   static constexpr uint64_t kNever = ~0ull;
   // In-flight instruction without a register result. A retirement on the trace does not name it.
@@ -290,6 +304,7 @@ class Checker {
     size_t no_result_unknown = 0;  // retirements not tied to one instruction
     std::vector<int> retiring;     // writeback ports of this cycle's retirements without a result
     std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
+    std::deque<SharedAccess> shared;  // issued shared accesses not yet wholly performed
   };
 
   int bind(uint64_t cycle, int slot);

@@ -108,6 +108,7 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.no_result_unknown = 0;
   s.retiring.clear();
   s.memory_recent.clear();
+  s.shared.clear();
 }
 
 void Checker::context(int slot, uint32_t cta, uint32_t warp_in_cta, uint32_t launch_mask, uint32_t regs,
@@ -155,6 +156,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     report_.fail(cycle, "issue after the precise trap at pc " + hex(s.precise_pc) + ": " + where);
 
   if (replay) {
+    replays[pc]++;
     bool known = false;
     for (const auto& [recent_pc, recent_mask] : s.memory_recent)
       known = known || (recent_pc == pc && (mask & ~recent_mask) == 0);
@@ -242,6 +244,25 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   }
 
   uint64_t serial = ++serial_;
+  if (rec.is_shared && rec.shared_mask != 0) {
+    if (model_.config.shared_at_start) s.shared.push_back(SharedAccess{rec, serial, rec.shared_mask});
+    if (rec.insn.op == Op::AMOS || (rec.insn.op == Op::STS && rec.insn.size < 4)) {
+      shared_rmw++;
+    } else {
+      // Lanes on one word share a round, and words of one bank take one round each.
+      std::array<std::vector<uint32_t>, 32> words;
+      for (int lane = 0; lane < kWarpSize; lane++) {
+        if (!((rec.shared_mask >> lane) & 1)) continue;
+        uint32_t word = rec.addr[static_cast<size_t>(lane)] / 4;
+        std::vector<uint32_t>& bank = words[word % 32];
+        if (std::find(bank.begin(), bank.end(), word) == bank.end()) bank.push_back(word);
+      }
+      size_t rounds = 0;
+      for (const std::vector<uint32_t>& bank : words) rounds = std::max(rounds, bank.size());
+      shared_issued++;
+      shared_rounds += rounds;
+    }
+  }
   if (rec.atomic_mask != 0) {
     AtomicInstr& instr = atomic_instr_[serial];
     instr.expected = rec.atomic_mask;
@@ -274,6 +295,52 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     }
     s.no_result.push_back(entry);
   }
+}
+
+// SHARED MEMORY ORDER
+// Accesses of different warps to one word are performed in the order shared memory takes them,
+// which the specification leaves free. A warp's own accesses must be taken in issue order, each
+// lane once.
+void Checker::shared_start(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t lanes) {
+  events++;
+  int slot = warp_slot(part, lwarp);
+  SlotState& s = slots_[static_cast<size_t>(slot)];
+  std::string where = "slot " + std::to_string(slot) + " pc " + hex(pc) + " lanes " + hex(lanes);
+  if (options_.trace) std::printf("%8llu smem  %s\n", static_cast<unsigned long long>(cycle), where.c_str());
+  if (!model_.config.shared_at_start || lanes == 0) return;
+  if (s.shared.empty()) {
+    if (!s.aborted && !s.after_trap)
+      report_.fail(cycle, "shared memory took an access that is not in flight: " + where);
+    return;
+  }
+  SharedAccess& access = s.shared.front();
+  if (access.rec.pc != pc) {
+    if (s.aborted || s.after_trap) return;
+    report_.fail(cycle, "shared memory took " + where + " ahead of the older shared access at pc " +
+                            hex(access.rec.pc) + " of its warp");
+    return;
+  }
+  if ((lanes & ~access.left) != 0) {
+    report_.fail(cycle, "shared memory took lanes " + hex(lanes & ~access.left) +
+                            " that are performed already or never reach it: " + where);
+    lanes &= access.left;
+  }
+  shared_started++;
+  uint32_t undefined = model_.perform_shared(access.rec, lanes);
+  access.left &= ~lanes;
+  if (access.rec.writes_rd) {
+    auto it = pending_.find(pending_key(slot, access.rec.rd_fp, access.rec.rd));
+    if (it != pending_.end() && it->second.serial == access.serial) {
+      Pending& p = it->second;
+      for (int lane = 0; lane < kWarpSize; lane++)
+        if ((lanes >> lane) & 1) p.rec.value[static_cast<size_t>(lane)] = access.rec.value[static_cast<size_t>(lane)];
+      p.shared_done |= lanes;
+      p.shared_undefined |= undefined;
+    } else if (!s.aborted) {
+      report_.fail(cycle, "shared memory took an access whose result has already retired: " + where);
+    }
+  }
+  if (access.left == 0) s.shared.pop_front();
 }
 
 Checker::Retirement& Checker::retirement(int cta, int trap) { return retired_traps_[{cta, trap}]; }
@@ -379,6 +446,17 @@ void Checker::settle(uint64_t cycle, Pending& p, int slot, int lane, uint32_t va
         if (ok) settled_racy++;
       }
       if (!ok) report_.fail(cycle, "load returned " + hex(value) + ", which the word never held (model " + hex(expected) + "): " + where);
+      break;
+    }
+    case Defer::SHARED: {
+      if (!((p.shared_done >> lane) & 1)) {
+        report_.fail(cycle, "shared result written back before shared memory took the lane: " + where);
+        break;
+      }
+      if ((p.shared_undefined >> lane) & 1) break;
+      if (value != expected)
+        report_.fail(cycle, "result " + hex(value) + ", model expects " + hex(expected) +
+                                " in the order shared memory took the accesses: " + where);
       break;
     }
     case Defer::SFU_APPROX: {
@@ -701,6 +779,12 @@ void Checker::finish(uint64_t cycle) {
     if (slots_[static_cast<size_t>(slot)].aborted) continue;
     report_.fail(cycle, "instruction never retired: slot " + std::to_string(slot) + " pc " + hex(p.rec.pc) + " " +
                             disassemble(p.rec.insn));
+  }
+  for (size_t slot = 0; slot < slots_.size(); slot++) {
+    const SlotState& s = slots_[slot];
+    if (s.aborted || s.shared.empty()) continue;
+    report_.fail(cycle, "shared access never reached shared memory: slot " + std::to_string(slot) + " pc " +
+                            hex(s.shared.front().rec.pc) + " lanes " + hex(s.shared.front().left));
   }
   for (const auto& [id, queue] : atomic_expect_) {
     for (const AtomicLane& lane : queue) {

@@ -42,6 +42,8 @@ constexpr uint32_t kRegAluBusy0 = 0x114;
 constexpr uint32_t kRegAxiRdBeats = 0x150;
 constexpr uint32_t kRegAxiWrBeats = 0x154;
 constexpr uint32_t kRegAtomics = 0x158;
+constexpr uint32_t kRegSmemRounds = 0x160;
+constexpr uint32_t kRegSmemBusy = 0x164;
 constexpr uint32_t kCtrlReset = 0x00400001;
 constexpr uint32_t kCtrlClear = 0x8;
 
@@ -64,7 +66,7 @@ std::string hex(uint32_t value) {
 }
 
 struct ProbeEvent {
-  enum Kind { CTX, INIT, ABORT, WB, TRAP, ISSUE } kind;
+  enum Kind { CTX, INIT, ABORT, WB, TRAP, ISSUE, SMEM } kind;
   int a[10];
   uint32_t data[32];
 };
@@ -106,6 +108,8 @@ class Testbench {
   void first_launch_taken();
   void perf_issue(int slot, uint32_t pc);
   void perf_alu(const CfgRecord& r, int slot, uint32_t pc);
+  void perf_smem(const CfgRecord& r, int slot, uint32_t pc);
+  void queue_smem_counter_checks();
   void final_checks();
   void dump_state();
   void run_model_alone();
@@ -165,6 +169,7 @@ class Testbench {
   bool perf_window_done_ = false;
   uint64_t perf_window_cycle_ = 0;
   uint64_t alu_window_start_[2] = {0, 0};  // model ALU issues when the window opened
+  uint64_t smem_window_start_ = 0;         // shared loads and stores issued when the window opened
 
   // first transfers after each reset release
   uint64_t release_cycle_ = 0;
@@ -196,6 +201,10 @@ extern "C" void sct_dpi_wb(int part, int port, int warp, int rd, int rd_we, int 
 
 extern "C" void sct_dpi_trap(int unit, int part, int slot, int mask, int pc, int cause) {
   g_testbench->events.push_back(ProbeEvent{ProbeEvent::TRAP, {unit, part, slot, mask, pc, cause}, {}});
+}
+
+extern "C" void sct_dpi_smem(int part, int warp, int pc, int lanes) {
+  g_testbench->events.push_back(ProbeEvent{ProbeEvent::SMEM, {part, warp, pc, lanes}, {}});
 }
 
 extern "C" void sct_dpi_init(int slot, int pc, int mask, int regs) {
@@ -244,6 +253,7 @@ void Testbench::start_run() {
   config.racy = image_.racy;
   config.lockstep = !opt_.ports_only;
   config.run_past_traps = opt_.ports_only;
+  config.shared_at_start = !opt_.ports_only;
   model_ = std::make_unique<Model>(model_memory_, config);
   checker_ = std::make_unique<Checker>(*model_, report_, opt_, history_, kPartitions, kWarpsPerPartition);
   checker_->on_issue = [this](int slot, uint32_t pc) { perf_issue(slot, pc); };
@@ -318,6 +328,19 @@ void Testbench::queue_final_register_checks() {
       if (value != last_trap_[3]) report_.fail(cycle_, "TRAP_PC " + hex(value) + ", last trap report " + hex(last_trap_[3]));
     });
   }
+  for (const CfgRecord& r : image_.expect_apb) {
+    uint32_t offset = r.arg[0];
+    uint32_t low = r.arg[1];
+    uint32_t high = r.arg[2];
+    apb(false, offset, 0, [this, offset, low, high](uint32_t value, bool error) {
+      std::printf("register %s reads %u, the kernel expects %u to %u\n", hex(offset).c_str(), value, low, high);
+      if (error || value < low || value > high)
+        report_.fail(cycle_, "register " + hex(offset) + " reads " + std::to_string(value) + (error ? " with an error" : "") +
+                                 ", the kernel expects " + std::to_string(low) + " to " + std::to_string(high));
+    });
+  }
+  for (const CfgRecord& r : image_.perf)
+    if (r.type == CFG_PERF_SMEM && !opt_.ports_only) queue_smem_counter_checks();
   auto counters = std::make_shared<std::vector<uint32_t>>();
   const uint32_t informative[] = {0x124, 0x128, 0x12C, 0x130, 0x134, 0x138, 0x140, 0x144, 0x148, 0x14C};
   for (uint32_t reg : informative) apb(false, reg, 0, [counters](uint32_t value, bool) { counters->push_back(value); });
@@ -506,7 +529,7 @@ void Testbench::process_events() {
     events.clear();
     return;
   }
-  for (int pass = 0; pass <= ProbeEvent::ISSUE; pass++) {
+  for (int pass = 0; pass <= ProbeEvent::SMEM; pass++) {
     // Retirements without a result are placed once the trap reports of the cycle are known.
     if (pass == ProbeEvent::ISSUE) checker_->settle_retirements(cycle_);
     for (const ProbeEvent& e : events) {
@@ -534,6 +557,9 @@ void Testbench::process_events() {
         case ProbeEvent::ISSUE:
           checker_->issue(cycle_, a[0], a[1], static_cast<uint32_t>(a[2]), static_cast<uint32_t>(a[3]), a[4] != 0, a[5],
                           a[6] != 0, a[7], static_cast<uint32_t>(a[8]), a[9]);
+          break;
+        case ProbeEvent::SMEM:
+          checker_->shared_start(cycle_, a[0], a[1], static_cast<uint32_t>(a[2]), static_cast<uint32_t>(a[3]));
           break;
       }
     }
@@ -784,6 +810,10 @@ void Testbench::perf_issue(int slot, uint32_t pc) {
       perf_alu(r, slot, pc);
       continue;
     }
+    if (r.type == CFG_PERF_SMEM) {
+      perf_smem(r, slot, pc);
+      continue;
+    }
     if (r.type != CFG_PERF_FMA) continue;
     if (pc == r.arg[0] && !perf_started_slot_[static_cast<size_t>(slot)]) {
       perf_started_slot_[static_cast<size_t>(slot)] = true;
@@ -849,6 +879,62 @@ void Testbench::perf_alu(const CfgRecord& r, int slot, uint32_t pc) {
   }
 }
 
+// The window opens when every resident warp has issued the start PC and closes at the first
+// issue of the end PC. It counts the shared loads and stores that the model saw issued.
+void Testbench::perf_smem(const CfgRecord& r, int slot, uint32_t pc) {
+  if (pc == r.arg[0] && !perf_started_slot_[static_cast<size_t>(slot)]) {
+    perf_started_slot_[static_cast<size_t>(slot)] = true;
+    perf_started_++;
+    int resident = 0;
+    for (const Cta& cta : model_->ctas)
+      if (!cta.rejected) resident += static_cast<int>(cta.warps.size());
+    if (perf_started_ == resident && !perf_window_open_) {
+      perf_window_open_ = true;
+      perf_window_cycle_ = cycle_;
+      smem_window_start_ = checker_->shared_issued;
+    }
+  }
+  if (pc != r.arg[1] || !perf_window_open_ || perf_window_done_) return;
+  perf_window_done_ = true;
+  uint64_t cycles = cycle_ - perf_window_cycle_;
+  uint64_t count = checker_->shared_issued - smem_window_start_;
+  std::printf("perf: %llu shared loads and stores issued in %llu cycles = %.3f per cycle\n",
+              static_cast<unsigned long long>(count), static_cast<unsigned long long>(cycles),
+              cycles == 0 ? 0.0 : static_cast<double>(count) / static_cast<double>(cycles));
+}
+
+// Rounds are counted from reset, so they must equal the model's rounds of every shared load and
+// word store. Atomics and sub-word stores write a cycle after their round and can cost another
+// round, so a kernel that counts rounds has none.
+void Testbench::queue_smem_counter_checks() {
+  auto values = std::make_shared<std::vector<uint32_t>>();
+  apb(false, kRegSmemRounds, 0, [this, values](uint32_t value, bool error) {
+    if (error) report_.fail(cycle_, "SMEM_ROUNDS at 0x160 answered with an error");
+    values->push_back(value);
+  });
+  apb(false, kRegSmemBusy, 0, [this, values](uint32_t value, bool error) {
+    if (error) report_.fail(cycle_, "SMEM_BUSY at 0x164 answered with an error");
+    values->push_back(value);
+  });
+  apb(false, kRegCycles, 0, [this, values](uint32_t cycles, bool) {
+    uint32_t rounds = (*values)[0];
+    uint32_t busy = (*values)[1];
+    uint64_t want = checker_->shared_rounds;
+    std::printf("perf: shared memory %u rounds (model %llu for %llu loads and stores), busy %u of %u cycles, "
+                "%.3f instructions per busy cycle\n", rounds, static_cast<unsigned long long>(want),
+                static_cast<unsigned long long>(checker_->shared_issued), busy, cycles,
+                busy == 0 ? 0.0 : static_cast<double>(checker_->shared_issued) / busy);
+    if (checker_->shared_rmw != 0)
+      report_.fail(cycle_, "the kernel has shared atomics or sub-word stores, whose rounds the model does not predict");
+    if (counters_cleared_) report_.fail(cycle_, "counters were cleared, so SMEM_ROUNDS cannot be compared");
+    if (rounds != static_cast<uint32_t>(want))
+      report_.fail(cycle_, "SMEM_ROUNDS reads " + std::to_string(rounds) + ", the model counts " + std::to_string(want));
+    if (busy < rounds || busy > cycles)
+      report_.fail(cycle_, "SMEM_BUSY reads " + std::to_string(busy) + ", outside " + std::to_string(rounds) + " to " +
+                               std::to_string(cycles) + " cycles");
+  });
+}
+
 // END OF TEST
 void Testbench::final_checks() {
   if (!opt_.ports_only) checker_->finish(cycle_);
@@ -880,6 +966,14 @@ void Testbench::final_checks() {
       else report_.fail(cycle_, "final memory mismatch");
     }
   }
+  for (const CfgRecord& r : image_.expect_replays) {
+    uint64_t seen = opt_.ports_only ? 0 : checker_->replays[r.arg[0]];
+    std::printf("replays of pc %s: %llu, the kernel expects at least %u\n", hex(r.arg[0]).c_str(),
+                static_cast<unsigned long long>(seen), r.arg[1]);
+    if (seen < r.arg[1])
+      report_.fail(cycle_, "pc " + hex(r.arg[0]) + " was replayed " + std::to_string(seen) + " times, the kernel expects at least " +
+                               std::to_string(r.arg[1]));
+  }
   for (const CfgRecord& r : image_.expect_words) {
     uint32_t got = l2_.read32(r.arg[0]);
     if (got != r.arg[1]) report_.fail(cycle_, "word " + hex(r.arg[0]) + " is " + hex(got) + ", the kernel expects " + hex(r.arg[1]));
@@ -891,7 +985,7 @@ void Testbench::final_checks() {
       std::printf("perf: AXI read data %.2f bytes per cycle over %llu cycles = %.1f%% of 32 (target %.1f%%)\n", rate,
                   static_cast<unsigned long long>(span), 100.0 * rate / 32.0, r.arg[0] / 10.0);
       if (rate / 32.0 * 1000.0 < r.arg[0]) report_.fail(cycle_, "copy bandwidth below the target");
-    } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_ALU) && !perf_window_done_) {
+    } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_ALU || r.type == CFG_PERF_SMEM) && !perf_window_done_) {
       report_.fail(cycle_, "the measurement window never opened and closed");
     }
   }

@@ -110,6 +110,7 @@ def build_harness(out, build, jobs, support, filelist=None, coverage=False, veri
            "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "sct_core",
            "-Irtl", "-F" if filelist is None else "-f", flist, *checkers,
            os.path.join(tb, "sct_trace_probe.sv"), os.path.join(tb, "sct_ctx_probe.sv"),
+           os.path.join(tb, "sct_smem_probe.sv"),
            os.path.join(tb, "sct_tb_bind.sv"), *cov, os.path.join(tb, "sct_tb_main.cpp"),
            os.path.join(support, "libsct_tb.a"), "-CFLAGS", cflags, "--output-groups", "0",
            *[f for flag in MODEL_OPT for f in ("-MAKEFLAGS", flag)], "-Mdir", obj, "-o", "Vsct_tb"]

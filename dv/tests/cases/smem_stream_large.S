@@ -1,0 +1,2 @@
+#define STREAM_THREADS 1024
+#include "smem_stream.S"

@@ -1,0 +1,2 @@
+#define SPLIT
+#include "trap_pair.S"
