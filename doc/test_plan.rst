@@ -92,9 +92,10 @@ instruction and the APB replay counter of its resource is non-zero.
      - ``smem_stream``, ``smem_stream_large``
    * - Shared stores and atomics of different warps to one word, in any order the specification
        allows
-     - every kernel with shared accesses (``div_turn_lock_shared``, ``mix_all``, ``smem``); the
-       harness performs shared accesses in the order shared memory takes them and fails if a
-       warp's accesses are taken out of issue order, a lane twice, or an access never
+     - ``smem_race``, ``smem_race_large``, and every kernel with shared accesses
+       (``div_turn_lock_shared``, ``mix_all``, ``smem``); the harness performs shared accesses in
+       the order shared memory takes them and fails if a warp's accesses are taken out of issue
+       order, a lane twice, or an access never
 
 Cover points
 ------------

@@ -1,0 +1,2 @@
+#define RACE_LARGE
+#include "smem_race.S"
