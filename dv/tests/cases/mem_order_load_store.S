@@ -3,7 +3,8 @@
 // Warps 1 to 7 gather two lines per lane, which keeps every MSHR and the miss queue full. Every
 // lane of warp 0 then loads word i of line i mod 4 of its own block, so the load is refused with
 // lanes left, and stores a new value to the same word. Each lane must read the old value, and
-// memory must end with the stored one.
+// memory must end with the stored one. With BEHIND, the store must also be refused behind the
+// load.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -26,6 +27,7 @@ kernel:
   bnez t0, 1b
 refused_load:
   lw a3, 0(s0)
+behind_store:
   sw a4, 0(s0)
   la s1, results
   add s1, s1, t1
@@ -72,3 +74,7 @@ source:
   sct_expect_word block + 128 + 4, 0x6C000001
   sct_expect_replay refused_load
   sct_expect_apb 0x124, 1
+#ifdef BEHIND
+  sct_expect_replay behind_store
+  sct_expect_apb 0x15C, 1
+#endif

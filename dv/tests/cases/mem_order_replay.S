@@ -4,7 +4,9 @@
 // thousands of cycles. Lane 0 of warp 0 then loads a word of its own line, which is refused and
 // replayed, stores to the word and loads it again. Writebacks to the bank of the second load's
 // address register come just before it, so that its collection waits while the refused load
-// replays. The first load must return the old value and the second the stored one.
+// replays. The first load must return the old value and the second the stored one. With BEHIND,
+// the writebacks come first and the three instructions issue back to back, so that the store is
+// refused behind the load.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -20,10 +22,20 @@ kernel:
 1:
   addi t0, t0, -1
   bnez t0, 1b
+#ifdef BEHIND
+  mul x4, a4, a4
+  mul x12, a4, a3
+  fmv.w.x f0, a4
+  fmv.w.x f4, a3
+  fmv.w.x f8, a4
+  fmv.w.x f12, a3
+#endif
 refused_load:
   lw a3, 0(s0)
+behind_store:
   sw a4, 0(s0)
 
+#ifndef BEHIND
   // s0 sits in bank 0 of warp 0, with x4, x12 and f0, f4, f8, f12
   mul x4, a4, a4
   mul x12, a4, a3
@@ -31,6 +43,7 @@ refused_load:
   fmv.w.x f4, a3
   fmv.w.x f8, a4
   fmv.w.x f12, a3
+#endif
   lw a5, 0(s0)
   la s1, results
   sw a3, 0(s1)
@@ -74,3 +87,7 @@ source:
   sct_expect_word word, 0x5A5A0001
   sct_expect_replay refused_load
   sct_expect_apb 0x124, 1
+#ifdef BEHIND
+  sct_expect_replay behind_store
+  sct_expect_apb 0x15C, 1
+#endif

@@ -3,7 +3,8 @@
 // Warp 1 loads word 31 of a line, whose refill takes hundreds of cycles. Lanes 0 to 30 of warp 0
 // then store to words 0 to 30 of that line, which is refused while the other warp's MSHR is
 // open, and at once load the same words back. Each lane must read its own store. Writebacks to
-// the bank of the load's address register delay its collection.
+// the bank of the load's address register delay its collection. With BEHIND, the writebacks come
+// before the store, and the load follows it at once, so that it is refused behind the store.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -25,15 +26,25 @@ kernel:
 1:
   addi t0, t0, -1
   bnez t0, 1b
+#ifdef BEHIND
+  mul x4, a4, a4
+  mul x12, a4, a2
+  fmv.w.x f0, a4
+  fmv.w.x f4, a2
+  fmv.w.x f8, a4
+#endif
 refused_store:
   sw a4, 0(s0)
 
+#ifndef BEHIND
   // s0 sits in bank 0 of warp 0
   mul x4, a4, a4
   mul x12, a4, a2
   fmv.w.x f0, a4
   fmv.w.x f4, a2
   fmv.w.x f8, a4
+#endif
+behind_load:
   lw a5, 0(s0)
   la s1, results
   add s1, s1, t1
@@ -64,3 +75,7 @@ results:
   sct_expect_word results + 120, 0x7100001E
   sct_expect_replay refused_store
   sct_expect_apb 0x12C, 1
+#ifdef BEHIND
+  sct_expect_replay behind_load
+  sct_expect_apb 0x15C, 1
+#endif

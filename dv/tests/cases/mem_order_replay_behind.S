@@ -1,0 +1,2 @@
+#define BEHIND
+#include "mem_order_replay.S"
