@@ -43,10 +43,12 @@ gather:
   slli t1, a2, 7
   add s0, s0, t1
   lw a3, 0(s0)
+#ifndef BEHIND
   li t2, 4096
   add s0, s0, t2
   lw a4, 4(s0)
   add a3, a3, a4
+#endif
   exit
 
   .data
@@ -74,6 +76,7 @@ source:
   sct_expect_word block + 128 + 4, 0x6C000001
   sct_expect_replay refused_load
   sct_expect_apb 0x124, 1
+// Only warp 0 has a second memory instruction, so only its refusals can be behind.
 #ifdef BEHIND
   sct_expect_replay behind_store
   sct_expect_apb 0x15C, 1
