@@ -10,32 +10,9 @@
 kernel:
   sct.id a1, SCT_ID_WARP
   sct.id a2, SCT_ID_LANE
-  bnez a1, gather
-
-  // WARP 0
-  la s0, block
-  andi t1, a2, 3
-  slli t1, t1, 7
-  add s0, s0, t1
-  slli t1, a2, 2
-  add s0, s0, t1
-  li a4, 0x6C000000
-  add a4, a4, a2
-  li t0, 24
-1:
-  addi t0, t0, -1
-  bnez t0, 1b
-refused_load:
-  lw a3, 0(s0)
-behind_store:
-  sw a4, 0(s0)
-  la s1, results
-  add s1, s1, t1
-  sw a3, 0(s1)
-  exit
+  beqz a1, warp0
 
   // WARPS 1 TO 7: TWO GATHERS OF 32 LINES
-gather:
   la s0, source
   addi t0, a1, -1
   slli t0, t0, 13
@@ -49,6 +26,33 @@ gather:
   lw a4, 4(s0)
   add a3, a3, a4
 #endif
+  exit
+
+warp0:
+  // WARP 0
+  la s0, block
+  andi t1, a2, 3
+  slli t1, t1, 7
+  add s0, s0, t1
+  slli t1, a2, 2
+  add s0, s0, t1
+  li a4, 0x6C000000
+  add a4, a4, a2
+#ifdef BEHIND
+  li t0, 4
+#else
+  li t0, 24
+#endif
+1:
+  addi t0, t0, -1
+  bnez t0, 1b
+refused_load:
+  lw a3, 0(s0)
+behind_store:
+  sw a4, 0(s0)
+  la s1, results
+  add s1, s1, t1
+  sw a3, 0(s1)
   exit
 
   .data

@@ -12,13 +12,35 @@
 kernel:
   sct.id a1, SCT_ID_WARP
   sct.id a2, SCT_ID_LANE
-  bnez a1, gather
+  beqz a1, warp0
+
+  // WARPS 1 TO 7: TWO GATHERS OF 32 LINES
+  la s0, source
+  addi t0, a1, -1
+  slli t0, t0, 13
+  add s0, s0, t0
+  slli t1, a2, 7
+  add s0, s0, t1
+  lw a3, 0(s0)
+#ifndef BEHIND
+  li t2, 4096
+  add s0, s0, t2
+  lw a4, 4(s0)
+  add a3, a3, a4
+#endif
+  exit
+
+warp0:
   bnez a2, done
 
   // WARP 0, LANE 0
   la s0, word
   li a4, 0x5A5A0001
+#ifdef BEHIND
+  li t0, 4
+#else
   li t0, 24
+#endif
 1:
   addi t0, t0, -1
   bnez t0, 1b
@@ -48,23 +70,6 @@ behind_store:
   la s1, results
   sw a3, 0(s1)
   sw a5, 4(s1)
-  exit
-
-  // WARPS 1 TO 7: TWO GATHERS OF 32 LINES
-gather:
-  la s0, source
-  addi t0, a1, -1
-  slli t0, t0, 13
-  add s0, s0, t0
-  slli t1, a2, 7
-  add s0, s0, t1
-  lw a3, 0(s0)
-#ifndef BEHIND
-  li t2, 4096
-  add s0, s0, t2
-  lw a4, 4(s0)
-  add a3, a3, a4
-#endif
 done:
   exit
 
