@@ -65,7 +65,9 @@ Memory order and shared memory
 
 These kernels make the refusal, abort or trap timing they are written for and check that it
 happened: a kernel that expects a refusal fails unless the retire trace shows a replay of the
-instruction and the APB replay counter of its resource is non-zero.
+instruction and the APB replay counter of its resource is non-zero. The ``_behind`` variants
+issue the second instruction right behind the refused one and also expect REPLAY_BEHIND to be
+non-zero, with no other warp able to raise it.
 
 .. list-table::
    :header-rows: 1
@@ -74,13 +76,13 @@ instruction and the APB replay counter of its resource is non-zero.
      - Test
    * - A load refused for a full miss queue, then a store and a load of the same word by the same
        thread, the second load's collection delayed by writebacks to its bank
-     - ``mem_order_replay``
+     - ``mem_order_replay``, ``mem_order_replay_behind``
    * - A store refused behind another warp's MSHR of its line, then a load of the same word by the
        same thread
-     - ``mem_order_store_mshr``
+     - ``mem_order_store_mshr``, ``mem_order_store_mshr_behind``
    * - A load refused with lanes left, then a store to the same words; the load returns the old
        values and memory ends with the store
-     - ``mem_order_load_store``
+     - ``mem_order_load_store``, ``mem_order_load_store_behind``
    * - An AXI error aborts a CTA while its warps have refused loads waiting for replay, then a new
        CTA runs on the same warp slots to completion
      - ``abort_replay_drain``
