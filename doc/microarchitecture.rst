@@ -19,15 +19,17 @@ Launch and abort (``sct_warp_ctl_if``)
   base register granule. Every unit that keeps per-warp state resets it for that slot in the
   same cycle: fetch empties the warp's buffer and waits for the first redirect, convergence
   sets every launched thread ready at the PC and sends the first redirect itself, the scheduler
-  clears scoreboard, holds, replay entry and fcsr, and the collector clears the warp's written
-  bits and records the base granule.
+  clears scoreboard, holds, memory sequence counts, replay entries and fcsr, the LSU clears the
+  warp's oldest-unaccepted count, wait record and hold, and the collector clears the warp's
+  written bits and records the base granule.
 - ``abort[w]`` rises when the warp's CTA takes its first trap and stays high until the slot is
-  launched again. While it is high the scheduler issues nothing for the warp, drops its replay
-  entry, and fetch stops fetching it. Instructions already past issue finish normally.
-- A dropped replay entry is announced to the LSU on ``drop[l]``. Its remaining lanes are never
-  replayed, and the LSU sends the instruction's final writeback once the lines it has already
-  accepted are done. The instruction therefore retires once, and only after nothing of it can
-  still write a register.
+  launched again. While it is high the scheduler issues nothing for the warp, drops every replay
+  entry of the warp, and fetch stops fetching it. Instructions already past issue go on to the
+  LSU. Those that are accepted finish normally, and those that are refused are dropped.
+- Dropped replay entries are announced to the LSU on ``drop[l]``, one strobe for every entry of
+  warp l dropped in that cycle. Their remaining lanes are never replayed, and the LSU sends each
+  instruction's final writeback once the lines it has already accepted are done. The
+  instruction therefore retires once, and only after nothing of it can still write a register.
 - Every unit reports a trap no later than the retirement of the trapping instruction. Dispatch
   frees a CTA only after every warp has been seen idle in three consecutive cycles, and for a
   trap at least three cycles after abort rises.
@@ -137,10 +139,14 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   complete unit when none is above, and after reset the lowest. A complete unit is therefore
   moved after at most 3 moves of other units into the same staging register. The bound counts
   moves, so the cycles in which the pipe keeps its staging register full come on top.
-- The picks do not follow issue order, so a younger instruction of a warp can reach its pipe
-  before an older one. This is safe because the scoreboard orders register use, a warp has at
-  most one memory instruction between issue and acceptance, FENCE and CSR instructions are
-  issued alone, and fetch halts a warp after a control instruction.
+- The LSU staging register is the exception to the pick rule. An LSU unit takes part in the pick
+  only if no other unit holds an older memory instruction of the same warp (by the sequence
+  number, see Memory instructions), so a warp's memory instructions enter the LSU in issue
+  order. A unit held back this way does not move the turn.
+- The other picks do not follow issue order, so a younger instruction of a warp can reach its
+  pipe before an older one. This is safe because the scoreboard orders register use, memory
+  instructions are ordered as above, FENCE and CSR instructions are issued alone, and fetch
+  halts a warp after a control instruction.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
@@ -239,7 +245,8 @@ four cycles for that line. With two beats per instruction the LSU input alone wo
 all four, so the LSU takes a whole warp register per transfer instead:
 
 - The collector's LSU staging register holds rs1 and rs2 of all 32 lanes and presents them in one
-  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay). It can be loaded
+  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay, sequence number
+  ``seq``). It can be loaded
   again in the cycle of the transfer, so a partition can send one memory instruction a cycle.
   rs3 and fcsr are not sent.
 - The LSU has one input register per partition. ``ready`` is the inverse of that register's full
@@ -251,9 +258,10 @@ all four, so the LSU takes a whole warp register per transfer instead:
   candidate of the same kind.
 - Within one partition, instructions reach the address stage in transfer order, because the
   input is not ready while its register is full.
-- Nothing else changes past the address stage: the check stage, line requests, refusals,
-  replays, drops and writebacks work as before. A refused line still hands back every lane not
-  yet accepted, and a replay arrives as a new transfer with ``replay`` set.
+- Past the address stage come the check stage, which splits an instruction into line requests,
+  and the request stage, which presents one request a cycle to the L1D. A refused request
+  hands back every lane of its instruction not yet accepted, and a replay arrives as a new
+  transfer with ``replay`` set and its own sequence number.
 - Reset empties both the staging register and the input registers. An abort does not touch
   them: an instruction already collected goes through the LSU and retires as any other.
 
@@ -263,29 +271,140 @@ range) are a module of their own (``sct_lsu_addr``).
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------
 
-- A warp has at most one memory instruction between issue and acceptance. The LSU strobes
-  ``accept_valid`` when every lane of it has been accepted, or ``refuse_valid`` with the lanes
-  still to do, the resource it waits for and ``refuse_seq``.
-- ``wake_count[r]`` is the number of entries of resource r freed in the cycle. The scheduler
-  keeps, per resource, a wrapping sum of these counts. A refusal whose ``refuse_seq`` differs from
-  the scheduler's sum for its resource at arrival is woken at once; otherwise it waits, and each
-  cycle the oldest waiters on r, up to ``wake_count[r]``, are woken. A woken entry replays with
-  priority over new issue.
-- The instruction stays counted as not collected for the write-after-read check until its
-  acceptance. Retirement comes later as its final writeback.
-- ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
-  refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
-- A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
+A warp may have up to four memory instructions between issue and acceptance. Their
+acceptance stays in issue order within the warp, which is what keeps each thread's accesses
+to one address in program order. We number the instructions and check the number where
+acceptance is decided.
+
+- Every memory instruction (global or shared load, store, atomic, LR, SC and FENCE) takes the
+  warp's next sequence number at issue. The number has 3 bits (``MEM_SEQ_W``) and wraps. At
+  most four of a warp's instructions are unaccepted, so their numbers differ by at most three,
+  and of two numbers the older is the one the other exceeds by 1 to 3 modulo 8. A replay keeps
+  its number. The number goes with the instruction through the issue register, the collector
+  unit, the staging register and the LSU input (``seq``).
+- A memory instruction issues only while its warp has fewer than four memory instructions
+  between issue and acceptance and no replay entry. Refused instructions count among the four
+  until they are accepted or dropped. An atomic also waits until the warp has no other memory
+  instruction before acceptance, as well as for its stores and load misses. FENCE, CSR and
+  ``bar.sync`` still wait for an empty warp.
+- An instruction is accepted when the L1D accepts its last line request (a load or store line,
+  or an atomic lane), when it is handed to shared memory or to the fence queue, or when the
+  check stage retires it because no lane is left to access. The LSU strobes ``accept_valid``
+  for it in that cycle. A warp's acceptances come in sequence order, so ``accept_valid``
+  carries no number.
+- The LSU keeps per warp the number of the oldest unaccepted instruction. It rises by one at
+  every acceptance of the warp and nothing else moves it. The scheduler keeps the same count,
+  and the number of the next issue.
+
+Order check
+~~~~~~~~~~~
+
+- A line request goes to the L1D only if its instruction's number is the warp's oldest
+  unaccepted number. Otherwise the request stage refuses it itself, with the reason
+  ``WAIT_BEHIND`` ("behind an older refusal"), and the L1D never sees it. A hand-over to shared
+  memory, a push into the fence queue and a retirement of an instruction without lanes are made
+  at the check stage only if the number is the oldest unaccepted one after the acceptances of
+  that cycle. Otherwise the instruction moves to the request stage and is refused there with
+  ``WAIT_BEHIND``. Shared memory and the fence queue take their instructions as before.
+- The check stage and the stages before it do not look at the order, because a refusal of an
+  older instruction is known only in the request stage.
+- A refusal ends the instruction in the LSU: the check stage drops its remaining lines, so every
+  later request of the instruction is refused with it, and the refusal carries every lane not
+  yet accepted.
+- In normal operation nothing is refused and the check costs no cycle: an instruction's first
+  request follows the previous instruction's last one by at least a cycle, and the count has
+  risen by then. The hand-over check at the check stage takes the acceptance of the same cycle
+  into account for the same reason.
+- A global instruction is refused behind only after its first move, which has recorded its
+  failed lanes, so its replay carries lanes that passed the checks. A shared, fence or
+  lane-less instruction is refused behind before anything of it is recorded, so its refusal
+  carries every lane of its mask and the replay goes through the checks again. The addresses
+  are the same, because the write-after-read check keeps rs1.
+
+Refusal, replay and wake-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``refuse_valid`` carries the warp, the lanes still to do, the reason and ``refuse_seq``, the
+  instruction's number. Only the oldest unaccepted instruction of a warp can be refused for an
+  L1D resource (``WAIT_MSHR``, ``WAIT_WTRACK``, ``WAIT_ORDER``, ``WAIT_PORT``). Every other
+  refusal is ``WAIT_BEHIND``.
+- The replay queue has four entries per warp, one for each number modulo 4, so a warp's entries
+  are held in sequence order. An entry keeps the lanes still to do and the reason, and replays
+  with the micro-op and PC recorded at issue. It never overflows, because only the four
+  unaccepted instructions can be refused.
+- A ``WAIT_BEHIND`` entry is woken when its number becomes the warp's oldest unaccepted number
+  in the scheduler, that is in the cycle after the acceptance of the instruction before it, or
+  at its arrival if that acceptance came first.
+- An entry that waits on an L1D resource is the oldest of its warp, so a warp has at most one.
+  Its wake-up is decided by the LSU for the whole core and sent as ``wake[l]``. A woken entry
+  replays with priority over new issue. A warp has at most one woken entry, because the entries
+  behind it wait for its acceptance, so its entries leave in sequence order.
+- The LSU keeps, per warp, the resource its refused oldest instruction waits on and the age of
+  that refusal. ``wake_count[r]`` from the L1D is the number of entries of resource r freed in
+  the previous cycle. Each cycle the oldest waiters on r, up to ``wake_count[r]``, are woken. A
+  refusal decided in that cycle takes part as the youngest waiter, so a free that its decision
+  did not see is never lost. ``wake[l]`` is registered and reaches the scheduler one cycle after
+  the decision, at the latest together with the refusal.
+- The write-after-read check compares the destination of an issuing instruction with the
+  sources of every memory instruction of its warp between issue and acceptance, up to four and
+  refused ones included. Each of them counts as not collected until its acceptance, so a replay
+  re-reads the operands of its first issue. Retirement comes later as its final writeback.
+
+Held resources
+~~~~~~~~~~~~~~
+
+A miss-queue slot or MSHR that wakes a waiter is held for that waiter's replay, so a fresh
+request that arrives in between cannot take it and the replay is not refused again for it.
+
+- The allocation units of ``WAIT_MSHR`` are the free MSHRs while the miss queue is empty and the
+  free miss-queue slots. Every MSHR that frees gives one unit back, either itself or the queue
+  slot of the head that takes it, and ``wake_count[WAIT_MSHR]`` counts these units.
+- In the cycle the L1D reports a count, those units are reserved as a whole. From the next
+  cycle every waiter woken by them holds one unit, and the units that woke no one are free. The
+  L1D counts the held units and the units reported in the cycle as reserved.
+- A hold belongs to the woken warp and records the number of its oldest instruction. A request
+  matches the hold when its warp and number are the hold's. A load miss that needs a new MSHR or
+  a queue slot is taken only if the units exceed the reserved count, or if it matches a hold
+  and a unit is left. A hit or a merge takes no unit.
+- The hold ends when the matching request is decided, whatever the outcome, or when the entry
+  is dropped, or at launch. It covers one allocation, which is all a one-line instruction
+  needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again, and a request
+  is still refused when the pending-request table is full, which holds no units.
+- ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
+  count as above.
+
+Abort and launch
+~~~~~~~~~~~~~~~~
+
+- An abort drops every entry of the warp. A refusal that arrives while its warp's abort is high
+  is dropped at once. Both are announced on ``drop[l]``.
+- A dropped instruction is not accepted, so the LSU's oldest-unaccepted count stays at it and
+  every younger instruction of the warp that reaches the LSU is refused behind it and dropped
+  in turn. Every instruction of an aborting warp is therefore accepted or dropped, each retires
+  once, and the drain ends.
+- The LSU keeps, per warp and number modulo 4, the load table entry or atomic slot of an
+  instruction and whether it has been refused and not replayed, so that ``drop[l]`` finds every
+  dropped instruction. A dropped shared, fence or lane-less instruction has no table entry, and
+  the LSU sends its final writeback itself.
+- Warp launch resets the warp's issue number, oldest-unaccepted count and replay entries in the
+  scheduler, and its oldest-unaccepted count, waiter record and hold in the LSU. A slot is
+  launched only when its warp is idle, so nothing of the previous CTA is still numbered.
+
+Trap reports
+~~~~~~~~~~~~
+
 - Trapping lanes are reported by the LSU on its trap port in the cycle the instruction's last
   writeback is granted, so every LSU trap is reported when its instruction retires. It retires
   once, with the lanes that did not trap written back, and gives one report: the lanes of its
   first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
   neither written back nor reported.
-- A lane that fails the misalignment or shared range check is done at its first pass through the
-  address stage. It never reaches memory, is never among a refusal's lanes, and counts as
-  accepted for ``accept_valid``. The other lanes of the instruction go on to memory as usual. A
-  replay carries only lanes that passed both checks, and its addresses are unchanged because the
-  write-after-read hold keeps rs1, so a transfer with ``replay`` set never fails a check.
+- A lane of a global instruction that fails the misalignment or shared range check is done at
+  its first pass through the address stage. It never reaches memory, is never among a
+  refusal's lanes, and counts as accepted for ``accept_valid``. The other lanes of the
+  instruction go on to memory as usual. A replay of a global instruction carries only lanes
+  that passed both checks, and its addresses are unchanged because the write-after-read hold
+  keeps rs1, so it never fails a check. A shared or lane-less instruction refused behind an
+  older one is the exception, as given under Order check.
 - The failed lanes of the first pass wait for the retirement in the table that retires the
   instruction:
 
@@ -315,9 +434,9 @@ LSU and L1D (``sct_dmem_if``)
 
 - The LSU sends at most one line request a cycle: a load line, a store line or one atomic lane.
   The L1D decides in the cycle it raises ``req_ready``: accepted, or refused with
-  ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle; a
-  refusal is registered and reaches it one cycle later, with ``refuse_seq`` taken as the LSU's
-  running wake sum at the start of the refusing cycle.
+  ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle. A
+  refusal, by the L1D or by the LSU's order check, is registered and reaches it one cycle later.
+- Each request carries ``req_held`` when it matches a hold (see Held resources).
 - Load responses carry the whole line with the LSU's tag (64 tags) and a per-beat error mask.
   The LSU keeps each lane's offset in a 64 x 256 RAM and extracts and extends the data.
 - The LSU builds a store's line image and strobes, the highest lane winning a shared byte. The
@@ -329,8 +448,8 @@ LSU and L1D (``sct_dmem_if``)
   it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
   open when it invalidates are marked stale (see below).
 - Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
-  MSHR refusals are woken per freed pending-request entry and per miss-queue dequeue. Bank and
-  port refusals are never raised: the LSU stalls instead while its load table, line tags,
+  MSHR refusals are woken per freed MSHR, which frees one allocation unit and at least one
+  pending-request entry. Bank and port refusals are never raised: the LSU stalls instead while its load table, line tags,
   atomic slots, fence queue or shared memory are busy, and every one of these drains.
 - A load miss to a line that is already in the miss queue is refused rather than merged.
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
@@ -343,7 +462,7 @@ LSU and L1D (``sct_dmem_if``)
 Stale MSHRs
 ~~~~~~~~~~~
 
-The L1D has 32 MSHRs in both builds, a miss queue of 8 entries and 64 pending requests. It
+The L1D has 32 MSHRs in both builds, a miss queue of 16 entries and 64 pending requests. It
 takes a fence only while no fence is running, so the next fence starts in the cycle after the
 previous one's invalidation at the earliest.
 
