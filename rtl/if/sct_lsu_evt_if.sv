@@ -10,18 +10,18 @@ interface sct_lsu_evt_if;
   lwarp_id_t refuse_warp;
   lane_mask_t refuse_mask;  // lanes still to do
   wait_res_e refuse_res;
-  logic [7:0] refuse_seq;  // wake count of refuse_res seen when the refusal was decided
-  logic [5:0] wake_count[NUM_WAIT_RES];  // entries freed this cycle, per resource
-  logic [WARPS_PER_PARTITION-1:0] drop;  // replay entry dropped by an abort, from the scheduler
+  mem_seq_t refuse_seq;  // sequence number of the refused instruction
+  logic [WARPS_PER_PARTITION-1:0] wake;  // the warp's entry waiting on an L1D resource is woken
+  logic [WARPS_PER_PARTITION-1:0][MEM_SLOTS-1:0] drop;  // entries dropped, by number modulo 4
 
   modport lsu(
       output accept_valid, accept_warp, refuse_valid, refuse_warp, refuse_mask, refuse_res,
-              refuse_seq, wake_count,
+              refuse_seq, wake,
       input drop
   );
   modport sched(
       input accept_valid, accept_warp, refuse_valid, refuse_warp, refuse_mask, refuse_res,
-                refuse_seq, wake_count,
+                refuse_seq, wake,
       output drop
   );
 

@@ -2,16 +2,20 @@
 interface sct_perf_part_if;
 
   logic issued;  // sched
+  logic stall_scoreboard;  // sched, no issue and every buffered head waits on its scoreboard
+  logic stall_empty;  // sched, no issue and no buffered instruction with work in flight
   logic alu_busy;  // alu
   logic fma_busy;  // fma
   logic sfu_busy;  // sfu
   logic bank_conflict;  // opc
 
-  modport sched(output issued);
+  modport sched(output issued, stall_scoreboard, stall_empty);
   modport alu(output alu_busy);
   modport fma(output fma_busy);
   modport sfu(output sfu_busy);
   modport opc(output bank_conflict);
-  modport regs(input issued, alu_busy, fma_busy, sfu_busy, bank_conflict);
+  modport regs(
+      input issued, stall_scoreboard, stall_empty, alu_busy, fma_busy, sfu_busy, bank_conflict
+  );
 
 endinterface

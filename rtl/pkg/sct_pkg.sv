@@ -273,9 +273,29 @@ package sct_pkg;
     WAIT_WTRACK = 3'd1,  // write tracker
     WAIT_ORDER  = 3'd2,  // same-line ordering hold
     WAIT_BANK   = 3'd3,  // shared-memory bank
-    WAIT_PORT   = 3'd4   // atomic port or LSU input
+    WAIT_PORT   = 3'd4,  // atomic port or LSU input
+    WAIT_BEHIND = 3'd5   // an older memory instruction of the warp is not accepted
   } wait_res_e;
-  localparam int unsigned NUM_WAIT_RES = 5;
+  localparam int unsigned NUM_WAIT_RES = 6;
+
+  // MEMORY SEQUENCE
+  localparam int unsigned MEM_SLOTS = 4;  // memory instructions per warp before acceptance
+  localparam int unsigned MEM_SEQ_W = 3;
+  localparam int unsigned MEM_SLOT_W = $clog2(MEM_SLOTS);
+  typedef logic [MEM_SEQ_W-1:0] mem_seq_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MEM_SLOT_W-1:0] mem_slot_of(input mem_seq_t seq);
+    return seq[MEM_SLOT_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A is older than B when B is ahead of it by 1 to MEM_SLOTS - 1.
+  function automatic logic seq_older(input mem_seq_t a, input mem_seq_t b);
+    mem_seq_t ahead;
+    ahead = b - a;
+    return (ahead != '0) && (ahead < mem_seq_t'(MEM_SLOTS));
+  endfunction
 
   // LAUNCH AND CONTEXT
   typedef struct packed {

@@ -73,9 +73,10 @@ module sct_sched
   inflight_t loads_q[WARPS];
   inflight_t stores_q[WARPS];
   inflight_t atomics_q[WARPS];
-  logic [WARPS-1:0] mem_pending_q;
-  uop_t mem_uop_q[WARPS];
-  word_t mem_pc_q[WARPS];
+  mem_seq_t issue_seq_q[WARPS];  // number of the next memory instruction
+  mem_seq_t accept_seq_q[WARPS];  // oldest unaccepted memory instruction
+  uop_t mem_uop_q[WARPS][MEM_SLOTS];
+  word_t mem_pc_q[WARPS][MEM_SLOTS];
   logic [WARPS-1:0] serial_q;
   logic [WARPS-1:0] trapped_q;
   logic [7:0] fcsr_q[WARPS];
@@ -102,8 +103,12 @@ module sct_sched
   logic [WARPS-1:0] eligible;  // ready apart from a collector unit
   logic [WARPS-1:0] candidate;
   logic [WARPS-1:0] starving;
+  logic [WARPS-1:0] sb_held;  // head waits on its scoreboard
   logic [WARPS-1:0] rq_pending;
-  logic [WARPS-1:0] rq_drop;
+  logic [WARPS-1:0][MEM_SLOTS-1:0] rq_drop;
+  logic [WARPS-1:0] accept_now;
+  mem_seq_t accept_next[WARPS];
+  mem_seq_t mem_count[WARPS];
 
   // PICK
   logic [NUM_CU-1:0] cu_free;
@@ -130,6 +135,8 @@ module sct_sched
   logic rq_pick_valid;
   lwarp_id_t rq_pick_warp;
   lane_mask_t rq_pick_mask;
+  mem_seq_t rq_pick_seq;
+  logic [MEM_SLOT_W-1:0] rq_pick_slot;
   logic take_new;
   logic take_replay;
   logic issue_now;
@@ -145,6 +152,7 @@ module sct_sched
   word_t issue_pc_q;
   lane_mask_t issue_mask_q;
   logic issue_replay_q;
+  mem_seq_t issue_seq_out_q;
   logic [7:0] issue_fcsr_q;
   logic trap_valid_q;
   lwarp_id_t trap_warp_q;
@@ -217,19 +225,19 @@ module sct_sched
     logic                        divide;
     logic                        div_ok;
     retire_class_e               rclass;
-    sources_t                    mem_sources;
-    logic          [SOURCES-1:0] mem_reads;
+    logic          [MEM_SLOTS-1:0] mem_open;
 
     assign uop = ibuf.head[l].uop;
-    assign mem_sources = {mem_uop_q[l].rs3, mem_uop_q[l].rs2, mem_uop_q[l].rs1};
-    assign mem_reads = reads_of(
-        mem_uop_q[l].rs1,
-        mem_uop_q[l].rs1_re,
-        mem_uop_q[l].rs2,
-        mem_uop_q[l].rs2_re,
-        mem_uop_q[l].rs3,
-        mem_uop_q[l].rs3_re
-    );
+
+    // Slots of the memory instructions between issue and acceptance
+    always_comb begin
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        logic [MEM_SLOT_W-1:0] distance;
+        distance = MEM_SLOT_W'(m) - accept_seq_q[l][MEM_SLOT_W-1:0];
+        mem_open[m] = mem_seq_t'(distance) < mem_count[l];
+      end
+    end
+
     assign sources = {uop.rs3, uop.rs2, uop.rs1};
     assign reads = reads_of(uop.rs1, uop.rs1_re, uop.rs2, uop.rs2_re, uop.rs3, uop.rs3_re);
     assign writes = writes_reg(uop.rd_we, uop.rd);
@@ -257,9 +265,22 @@ module sct_sched
             war_hit = 1'b1;
         end
       end
-      for (int s = 0; s < SOURCES; s++) begin
-        if (mem_pending_q[l] && mem_reads[s] && writes && (mem_sources[s] == uop.rd))
-          war_hit = 1'b1;
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        logic [SOURCES-1:0] mem_reads;
+        sources_t           mem_sources;
+        mem_sources = {mem_uop_q[l][m].rs3, mem_uop_q[l][m].rs2, mem_uop_q[l][m].rs1};
+        mem_reads = reads_of(
+            mem_uop_q[l][m].rs1,
+            mem_uop_q[l][m].rs1_re,
+            mem_uop_q[l][m].rs2,
+            mem_uop_q[l][m].rs2_re,
+            mem_uop_q[l][m].rs3,
+            mem_uop_q[l][m].rs3_re
+        );
+        for (int s = 0; s < SOURCES; s++) begin
+          if (mem_open[m] && mem_reads[s] && writes && (mem_sources[s] == uop.rd))
+            war_hit = 1'b1;
+        end
       end
     end
 
@@ -267,7 +288,10 @@ module sct_sched
     always_comb begin
       mem_ok = 1'b1;
       if ((uop.pipe == PIPE_LSU)) begin
-        if (mem_pending_q[l] || rq_pending[l]) mem_ok = 1'b0;
+        if ((mem_count[l] == mem_seq_t'(MEM_SLOTS)) || rq_pending[l] ||
+            (lsu_evt.refuse_valid && (lsu_evt.refuse_warp == lwarp_id_t'(l))))
+          mem_ok = 1'b0;
+        if ((rclass == RETIRE_ATOMIC) && (mem_count[l] != '0)) mem_ok = 1'b0;
         if (!uop.mem.shared && (rclass == RETIRE_LOAD || rclass == RETIRE_STORE) &&
             (atomics_q[l] != '0))
           mem_ok = 1'b0;
@@ -309,6 +333,7 @@ module sct_sched
     end
 
     assign candidate[l] = eligible[l] && (head_trap[l] || cu_ok);
+    assign sb_held[l] = ibuf.head_valid[l] && !head_trap[l] && (sb_hit || (writes && (&sb_valid_q[l])));
     assign starving[l]  = (starve_q[l] == STARVE_W'(STARVE_LIMIT));
   end
 
@@ -365,7 +390,8 @@ module sct_sched
   assign issue_now = take_replay || (take_new && !head_trap[new_warp]);
 
   assign new_entry = ibuf.head[new_warp];
-  assign pick_uop = take_replay ? mem_uop_q[rq_pick_warp] : new_entry.uop;
+  assign rq_pick_slot = rq_pick_seq[MEM_SLOT_W-1:0];
+  assign pick_uop = take_replay ? mem_uop_q[rq_pick_warp][rq_pick_slot] : new_entry.uop;
 
   assign ibuf.pop = take_new;
   assign ibuf.pop_warp = new_warp;
@@ -381,20 +407,29 @@ module sct_sched
       .refuse_mask_i (lsu_evt.refuse_mask),
       .refuse_res_i  (lsu_evt.refuse_res),
       .refuse_seq_i  (lsu_evt.refuse_seq),
-      .wake_count_i  (lsu_evt.wake_count),
+      .wake_i        (lsu_evt.wake),
       .abort_i       (abort_local),
       .init_i        (init_local),
+      .oldest_i      (accept_next),
       .allow_i       (cu_ok_lsu),
       .take_valid_i  (take_replay),
       .pick_valid_o  (rq_pick_valid),
       .pick_warp_o   (rq_pick_warp),
       .pick_mask_o   (rq_pick_mask),
+      .pick_seq_o    (rq_pick_seq),
       .pending_o     (rq_pending),
       .drop_o        (rq_drop)
   );
 
   // A dropped entry still retires through the LSU once its accepted lines are done.
   assign lsu_evt.drop = rq_drop;
+
+  // MEMORY SEQUENCE
+  for (genvar l = 0; l < WARPS; l++) begin : g_seq
+    assign accept_now[l] = lsu_evt.accept_valid && (lsu_evt.accept_warp == lwarp_id_t'(l));
+    assign accept_next[l] = accept_seq_q[l] + mem_seq_t'(accept_now[l]);
+    assign mem_count[l] = issue_seq_q[l] - accept_seq_q[l];
+  end
 
   // WARP STATE UPDATE
   for (genvar l = 0; l < WARPS; l++) begin : g_warp
@@ -477,7 +512,8 @@ module sct_sched
         loads_q[l] <= '0;
         stores_q[l] <= '0;
         atomics_q[l] <= '0;
-        mem_pending_q[l] <= 1'b0;
+        issue_seq_q[l] <= '0;
+        accept_seq_q[l] <= '0;
         serial_q[l] <= 1'b0;
         trapped_q[l] <= 1'b0;
         fcsr_q[l] <= '0;
@@ -493,11 +529,10 @@ module sct_sched
         atomics_q[l] <= atomics_q[l] + INFLIGHT_W'(new_here && (new_class == RETIRE_ATOMIC)) -
             INFLIGHT_W'(dec_atomics);
 
-        // A FENCE may retire without an acceptance, so an empty warp also ends the hold.
-        if (new_here && (new_entry.uop.pipe == PIPE_LSU)) mem_pending_q[l] <= 1'b1;
-        else if ((lsu_evt.accept_valid && (lsu_evt.accept_warp == lwarp_id_t'(l))) ||
-                 rq_drop[l] || (inflight_next == '0))
-          mem_pending_q[l] <= 1'b0;
+        // Dropped instructions are never accepted, so an empty warp also catches up the count.
+        if (new_here && (new_entry.uop.pipe == PIPE_LSU)) issue_seq_q[l] <= issue_seq_q[l] + 1'b1;
+        if (inflight_next == '0) accept_seq_q[l] <= issue_seq_q[l];
+        else accept_seq_q[l] <= accept_next[l];
 
         if (new_here && new_entry.uop.serial) serial_q[l] <= 1'b1;
         else if (inflight_next == '0) serial_q[l] <= 1'b0;
@@ -521,8 +556,8 @@ module sct_sched
         if (sb_alloc[e]) sb_reg_q[l][e] <= new_entry.uop.rd;
       end
       if (new_here && (new_entry.uop.pipe == PIPE_LSU)) begin
-        mem_uop_q[l] <= new_entry.uop;
-        mem_pc_q[l]  <= new_entry.pc;
+        mem_uop_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]] <= new_entry.uop;
+        mem_pc_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]]  <= new_entry.pc;
       end
     end
   end
@@ -596,9 +631,10 @@ module sct_sched
       issue_cu_q <= cu_pick;
       issue_uop_q <= pick_uop;
       issue_replay_q <= take_replay;
+      issue_seq_out_q <= take_replay ? rq_pick_seq : issue_seq_q[new_warp];
       if (take_replay) begin
         issue_warp_q <= rq_pick_warp;
-        issue_pc_q   <= mem_pc_q[rq_pick_warp];
+        issue_pc_q   <= mem_pc_q[rq_pick_warp][rq_pick_slot];
         issue_mask_q <= rq_pick_mask;
         issue_fcsr_q <= fcsr_q[rq_pick_warp];
       end else begin
@@ -617,8 +653,33 @@ module sct_sched
   assign issue.pc = issue_pc_q;
   assign issue.mask = issue_mask_q;
   assign issue.replay = issue_replay_q;
+  assign issue.seq = issue_seq_out_q;
   assign issue.fcsr = issue_fcsr_q;
   assign perf.issued = issue_valid_q;
+
+  // STALL COUNTERS
+  logic [WARPS-1:0] warp_busy;
+  logic [WARPS-1:0] head_here;
+  logic stall_sb_q;
+  logic stall_empty_q;
+
+  for (genvar l = 0; l < WARPS; l++) begin : g_busy
+    assign warp_busy[l] = (inflight_q[l] != '0);
+    assign head_here[l] = ibuf.head_valid[l];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stall_sb_q    <= 1'b0;
+      stall_empty_q <= 1'b0;
+    end else begin
+      stall_sb_q <= !issue_now && !trap_now && (head_here != '0) && ((head_here & ~sb_held) == '0);
+      stall_empty_q <= !issue_now && !trap_now && (head_here == '0) && (warp_busy != '0);
+    end
+  end
+
+  assign perf.stall_scoreboard = stall_sb_q;
+  assign perf.stall_empty = stall_empty_q;
 
   // TRAP REGISTER
   always_ff @(posedge clk_i) begin

@@ -17,6 +17,7 @@ module sct_sched_chk
     input uop_t                                    issue_uop_i,
     input lane_mask_t                              issue_mask_i,
     input logic                                    issue_replay_i,
+    input mem_seq_t                                issue_seq_i,
     input logic          [             NUM_CU-1:0] collected_i,
     input logic                                    div_start_i,
     input logic          [        DIV_COUNT_W-1:0] div_count_i,
@@ -31,12 +32,14 @@ module sct_sched_chk
     input logic                                    refuse_valid_i,
     input lwarp_id_t                               refuse_warp_i,
     input lane_mask_t                              refuse_mask_i,
+    input wait_res_e                               refuse_res_i,
+    input mem_seq_t                                refuse_seq_i,
     input logic                                    trap_valid_i,
     input warp_id_t                                trap_warp_i,
     input logic                                    pop_i,
     input logic                                    take_new_i,
     input logic                                    take_replay_i,
-    input logic          [WARPS_PER_PARTITION-1:0] drop_i,
+    input logic          [WARPS_PER_PARTITION-1:0][MEM_SLOTS-1:0] drop_i,
     input logic          [WARPS_PER_PARTITION-1:0] warp_idle_i
 );
 
@@ -80,14 +83,12 @@ module sct_sched_chk
   logic          [  REGS-1:0] pending_q    [ WARPS];
   count_t                     total_q      [ WARPS];
   count_t                     class_q      [ WARPS] [4];
-  logic          [ WARPS-1:0] mem_open_q;
-  logic          [ WARPS-1:0] replay_q;
   logic          [ WARPS-1:0] serial_q;
-  logic          [  REGS-1:0] mem_reads_q  [ WARPS];
-  reg_t                       mem_rd_q     [ WARPS];
-  logic                       mem_writes_q [ WARPS];
-  retire_class_e              mem_class_q  [ WARPS];
-  lane_mask_t                 replay_mask_q[ WARPS];
+  mem_seq_t                   mem_issue_q  [ WARPS];  // next number to issue
+  mem_seq_t                   mem_accept_q [ WARPS];  // oldest unaccepted number
+  logic          [  REGS-1:0] mem_reads_q  [ WARPS] [MEM_SLOTS];
+  logic          [MEM_SLOTS-1:0] replay_q  [ WARPS];
+  lane_mask_t                 replay_mask_q[ WARPS] [MEM_SLOTS];
   logic          [WAIT_W-1:0] replay_wait_q[ WARPS];
 
   // ISSUE DECODE
@@ -110,8 +111,29 @@ module sct_sched_chk
   assign issue_new = issue_valid_i && !issue_replay_i;
   assign issue_rd = index_of(issue_uop_i.rd);
 
+  // OPEN MEMORY INSTRUCTIONS
+  mem_seq_t mem_count[WARPS];
+  logic [MEM_SLOTS-1:0] mem_open[WARPS];
+  logic [WARPS-1:0] mem_any;
+  logic [WARPS-1:0] replay_any;
+
+  for (genvar l = 0; l < WARPS; l++) begin : g_open
+    assign mem_count[l] = mem_issue_q[l] - mem_accept_q[l];
+    assign mem_any[l] = mem_count[l] != '0;
+    assign replay_any[l] = replay_q[l] != '0;
+
+    always_comb begin
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        logic [MEM_SLOT_W-1:0] distance;  // wraps at the number of slots
+        distance = MEM_SLOT_W'(m) - mem_slot_of(mem_accept_q[l]);
+        mem_open[l][m] = mem_seq_t'(distance) < mem_count[l];
+      end
+    end
+  end
+
   // RULE VIOLATIONS
   logic   [WARPS-1:0] init_local;
+  logic               bad_seq;
   logic               bad_busy;
   logic               bad_collect;
   logic               bad_cap;
@@ -175,12 +197,16 @@ module sct_sched_chk
         if (cu_busy_q[c] && (cu_warp_q[c] == issue_warp_i) && cu_reads_q[c][issue_rd])
           bad_war = 1'b1;
       end
-      if (mem_open_q[issue_warp_i] && mem_reads_q[issue_warp_i][issue_rd]) bad_war = 1'b1;
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (mem_open[issue_warp_i][m] && mem_reads_q[issue_warp_i][m][issue_rd]) bad_war = 1'b1;
+      end
     end
 
     bad_mem_hold = 1'b0;
     if (issue_new && (issue_uop_i.pipe == PIPE_LSU)) begin
-      if (mem_open_q[issue_warp_i] || replay_q[issue_warp_i]) bad_mem_hold = 1'b1;
+      if ((mem_count[issue_warp_i] >= mem_seq_t'(MEM_SLOTS)) || replay_any[issue_warp_i])
+        bad_mem_hold = 1'b1;
+      if ((class_of(issue_uop_i) == RETIRE_ATOMIC) && mem_any[issue_warp_i]) bad_mem_hold = 1'b1;
       if (!issue_uop_i.mem.shared &&
           (issue_uop_i.mem.kind == MEM_LOAD || issue_uop_i.mem.kind == MEM_STORE) &&
           (class_q[issue_warp_i][RETIRE_ATOMIC] != '0))
@@ -195,20 +221,41 @@ module sct_sched_chk
     bad_serial = issue_new &&
         (serial_q[issue_warp_i] || (issue_uop_i.serial && (total_q[issue_warp_i] != '0)));
 
+    // Numbers follow issue order, and a replay is always its warp's oldest instruction.
+    bad_seq = issue_new && (issue_uop_i.pipe == PIPE_LSU) &&
+        (issue_seq_i != mem_issue_q[issue_warp_i]);
+
     bad_replay = issue_valid_i && issue_replay_i &&
-        (!replay_q[issue_warp_i] || (issue_mask_i != replay_mask_q[issue_warp_i]));
+        ((issue_seq_i != mem_accept_q[issue_warp_i]) ||
+         !replay_q[issue_warp_i][mem_slot_of(issue_seq_i)] ||
+         (issue_mask_i != replay_mask_q[issue_warp_i][mem_slot_of(issue_seq_i)]));
 
-    bad_lsu_event = (accept_valid_i && (!mem_open_q[accept_warp_i] || replay_q[accept_warp_i])) ||
-        (refuse_valid_i && (!mem_open_q[refuse_warp_i] || replay_q[refuse_warp_i])) ||
-        (accept_valid_i && refuse_valid_i && (accept_warp_i == refuse_warp_i));
+    // The accepted instruction is the oldest, and it must be in the LSU, not in the queue.
+    bad_lsu_event = (accept_valid_i && (!mem_any[accept_warp_i] ||
+                     replay_q[accept_warp_i][mem_slot_of(mem_accept_q[accept_warp_i])])) ||
+        (refuse_valid_i && (!mem_open[refuse_warp_i][mem_slot_of(refuse_seq_i)] ||
+                            replay_q[refuse_warp_i][mem_slot_of(refuse_seq_i)])) ||
+        (refuse_valid_i && (refuse_res_i != WAIT_BEHIND) &&
+         (refuse_seq_i != mem_accept_q[refuse_warp_i])) ||
+        (accept_valid_i && refuse_valid_i && (accept_warp_i == refuse_warp_i) &&
+         (refuse_seq_i == mem_accept_q[refuse_warp_i]));
 
-    bad_drop = |(drop_i & ~mem_open_q);
+    // Only an entry in the queue, or the refusal arriving now, can be dropped.
+    bad_drop = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (drop_i[l][m] && !replay_q[l][m] &&
+            !(refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l)) &&
+              (mem_slot_of(refuse_seq_i) == MEM_SLOT_W'(m))))
+          bad_drop = 1'b1;
+      end
+    end
 
     bad_idle = 1'b0;
     bad_init = 1'b0;
     for (int l = 0; l < WARPS; l++) begin
-      if (warp_idle_i[l] && ((total_q[l] != '0) || replay_q[l])) bad_idle = 1'b1;
-      if (init_local[l] && ((total_q[l] != '0) || replay_q[l])) bad_init = 1'b1;
+      if (warp_idle_i[l] && ((total_q[l] != '0) || replay_any[l])) bad_idle = 1'b1;
+      if (init_local[l] && ((total_q[l] != '0) || replay_any[l])) bad_init = 1'b1;
     end
 
     bad_trap = trap_valid_i && (total_q[local_of(trap_warp_i)] != '0);
@@ -249,10 +296,11 @@ module sct_sched_chk
       cu_busy_q  <= '0;
       cu_sfu_q   <= '0;
       cu_lsu_q   <= '0;
-      mem_open_q <= '0;
-      replay_q   <= '0;
       serial_q   <= '0;
       for (int l = 0; l < WARPS; l++) begin
+        mem_issue_q[l] <= '0;
+        mem_accept_q[l] <= '0;
+        replay_q[l] <= '0;
         pending_q[l] <= '0;
         total_q[l] <= '0;
         replay_wait_q[l] <= '0;
@@ -285,35 +333,37 @@ module sct_sched_chk
         end
 
         if (new_here && (issue_uop_i.pipe == PIPE_LSU)) begin
-          mem_open_q[l] <= 1'b1;
-          mem_reads_q[l] <= issue_reads;
-          mem_rd_q[l] <= issue_uop_i.rd;
-          mem_writes_q[l] <= issue_writes;
-          mem_class_q[l] <= class_of(issue_uop_i);
-        end else if ((accept_valid_i && (accept_warp_i == lwarp_id_t'(l))) || drop_i[l] ||
-                     (total_next == '0)) begin
-          mem_open_q[l] <= 1'b0;
+          mem_issue_q[l] <= mem_issue_q[l] + 1'b1;
+          mem_reads_q[l][mem_slot_of(mem_issue_q[l])] <= issue_reads;
         end
+        if (total_next == '0) mem_accept_q[l] <= mem_issue_q[l];
+        else if (accept_valid_i && (accept_warp_i == lwarp_id_t'(l)))
+          mem_accept_q[l] <= mem_accept_q[l] + 1'b1;
 
         if (new_here && issue_uop_i.serial) serial_q[l] <= 1'b1;
         else if (total_next == '0) serial_q[l] <= 1'b0;
 
-        if (refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l)) && !drop_i[l]) begin
-          replay_q[l] <= 1'b1;
-          replay_mask_q[l] <= refuse_mask_i;
-        end else if ((issue_valid_i && issue_replay_i && (issue_warp_i == lwarp_id_t'(l))) ||
-                     drop_i[l]) begin
-          replay_q[l] <= 1'b0;
+        begin
+          logic [MEM_SLOTS-1:0] entries;
+          entries = replay_q[l];
+          if (issue_valid_i && issue_replay_i && (issue_warp_i == lwarp_id_t'(l)))
+            entries[mem_slot_of(issue_seq_i)] = 1'b0;
+          if (refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l))) begin
+            entries[mem_slot_of(refuse_seq_i)] = 1'b1;
+            replay_mask_q[l][mem_slot_of(refuse_seq_i)] <= refuse_mask_i;
+          end
+          replay_q[l] <= entries & ~drop_i[l];
         end
 
-        if (replay_q[l] && !drop_i[l]) replay_wait_q[l] <= replay_wait_q[l] + 1'b1;
+        if (replay_any[l] && (drop_i[l] == '0)) replay_wait_q[l] <= replay_wait_q[l] + 1'b1;
         else replay_wait_q[l] <= '0;
 
         if (init_local[l]) begin
           pending_q[l] <= '0;
           total_q[l] <= '0;
-          mem_open_q[l] <= 1'b0;
-          replay_q[l] <= 1'b0;
+          mem_issue_q[l] <= '0;
+          mem_accept_q[l] <= '0;
+          replay_q[l] <= '0;
           serial_q[l] <= 1'b0;
           for (int c = 0; c < 4; c++) class_q[l][c] <= '0;
         end
@@ -434,13 +484,21 @@ module sct_sched_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_serial)
   else $error("warp %0d broke the serial rule", issue_warp_i);
 
+  a_memory_sequence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_seq)
+  else $error("warp %0d issued a memory instruction out of sequence", issue_warp_i);
+
   a_replay_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_replay)
   else $error("warp %0d replayed without a matching refusal", issue_warp_i);
 
   a_lsu_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_lsu_event)
-  else $error("acceptance or refusal without a memory instruction in the LSU");
+  else
+    $error(
+        "acceptance (warp %0d) or refusal (warp %0d, number %0d) that no open instruction matches",
+        accept_warp_i, refuse_warp_i, refuse_seq_i
+    );
 
   a_retire_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_retire)
@@ -525,6 +583,7 @@ bind sct_sched sct_sched_chk #(
     .issue_uop_i    (issue.uop),
     .issue_mask_i   (issue.mask),
     .issue_replay_i (issue.replay),
+    .issue_seq_i    (issue.seq),
     .collected_i    (issue.collected),
     .div_start_i    (issue.div_start),
     .div_count_i    (div_count_q),
@@ -539,6 +598,8 @@ bind sct_sched sct_sched_chk #(
     .refuse_valid_i (lsu_evt.refuse_valid),
     .refuse_warp_i  (lsu_evt.refuse_warp),
     .refuse_mask_i  (lsu_evt.refuse_mask),
+    .refuse_res_i   (lsu_evt.refuse_res),
+    .refuse_seq_i   (lsu_evt.refuse_seq),
     .trap_valid_i   (trap.valid),
     .trap_warp_i    (trap.warp),
     .pop_i          (ibuf.pop),

@@ -15,7 +15,6 @@ module tb_sched;
   localparam int unsigned INFLIGHT_MAX = 127;
   localparam int unsigned PROG_MAX = 512;
   localparam int unsigned RETIRE_SLOTS = 1024;
-  localparam int unsigned SEQ_HISTORY = 4;
   localparam int unsigned PHASE_TIMEOUT = 100000;
 
   localparam int KIND_NONE = 0;
@@ -74,7 +73,7 @@ module tb_sched;
   int unsigned knob_latency_max;
   int unsigned knob_lsu_delay_max;
   int unsigned knob_refuse_pct;
-  int unsigned knob_stale_pct;
+  int unsigned knob_stale_pct;  // a refusal woken in its own cycle
   int unsigned knob_wake_pct;
   int unsigned knob_bubble_pct;
   int unsigned knob_retire_width;
@@ -84,8 +83,8 @@ module tb_sched;
   bit knob_fence_accept;
   int knob_csr_fcsr;  // value a CSR instruction writes, or -1 for random
   bit launched[WARPS];
-  logic [5:0] forced_wake[NUM_WAIT_RES];
-  int force_refuse[WARPS];  // -1 none, 0 current sequence, 1 stale sequence
+  bit forced_wake[WARPS];  // wake the warp's waiting refusal as soon as there is one
+  int force_refuse[WARPS];  // -1 none, 0 wait for a wake-up, 1 woken with the refusal
   wait_res_e force_res[WARPS];
   bit hold_lsu[WARPS];  // keep the warp's memory instruction in the LSU
 
@@ -277,9 +276,10 @@ module tb_sched;
   int                    m_loads           [       WARPS];
   int                    m_stores          [       WARPS];
   int                    m_atomics         [       WARPS];
-  bit                    m_mem_pending     [       WARPS];
-  uop_t                  m_mem_uop         [       WARPS];
-  word_t                 m_mem_pc          [       WARPS];
+  int                    m_issue_seq       [       WARPS];  // next number, modulo 8
+  int                    m_accept_seq      [       WARPS];  // oldest unaccepted number
+  uop_t                  m_mem_uop         [       WARPS] [MEM_SLOTS];
+  word_t                 m_mem_pc          [       WARPS] [MEM_SLOTS];
   bit                    m_serial          [       WARPS];
   bit                    m_trapped         [       WARPS];
   logic       [     7:0] m_fcsr            [       WARPS];
@@ -293,12 +293,13 @@ module tb_sched;
   int                    m_div_count;
   bit                    m_div_wait        [       WARPS];
   int                    m_div_last;
-  bit                    m_rq_valid        [       WARPS];
-  bit                    m_rq_woken        [       WARPS];
+  bit                    m_rq_valid        [       WARPS] [MEM_SLOTS];
+  bit                    m_rq_woken        [       WARPS] [MEM_SLOTS];
+  bit                    m_rq_behind       [       WARPS] [MEM_SLOTS];
+  lane_mask_t            m_rq_mask         [       WARPS] [MEM_SLOTS];
+  int                    m_rq_seq          [       WARPS] [MEM_SLOTS];
   wait_res_e             m_rq_res          [       WARPS];
-  lane_mask_t            m_rq_mask         [       WARPS];
   longint                m_rq_stamp        [       WARPS];
-  logic       [     7:0] m_sum             [NUM_WAIT_RES];
   longint                stamp;
 
   // Expected decision of the previous cycle
@@ -308,6 +309,7 @@ module tb_sched;
   uop_t                  exp_uop;
   word_t                 exp_pc;
   lane_mask_t            exp_mask;
+  int                    exp_seq;
   logic       [     7:0] exp_fcsr;
   cause_e                exp_cause;
 
@@ -340,18 +342,22 @@ module tb_sched;
   int                    e_cu_warp         [      NUM_CU];
   uop_t                  e_cu_uop          [      NUM_CU];
   lane_mask_t            e_cu_mask         [      NUM_CU];
-  bit                    e_lsu_valid       [       WARPS];
-  int                    e_lsu_timer       [       WARPS];
-  uop_t                  e_lsu_uop         [       WARPS];
-  uop_t                  e_ref_uop         [       WARPS];
-  lane_mask_t            e_lsu_mask        [       WARPS];
+  int                    e_cu_seq          [      NUM_CU];
+  // Memory instructions in the LSU, oldest first per warp
+  int                    e_lsu_timer       [       WARPS] [$];
+  uop_t                  e_lsu_uop         [       WARPS] [$];
+  lane_mask_t            e_lsu_mask        [       WARPS] [$];
+  int                    e_lsu_seq         [       WARPS] [$];
+  int                    e_lsu_next        [       WARPS];  // oldest unaccepted number
+  bit                    e_ref_valid       [       WARPS] [MEM_SLOTS];
+  uop_t                  e_ref_uop         [       WARPS] [MEM_SLOTS];
   bit                    e_ret_valid       [RETIRE_SLOTS];
   longint                e_ret_time        [RETIRE_SLOTS];
   int                    e_ret_warp        [RETIRE_SLOTS];
   uop_t                  e_ret_uop         [RETIRE_SLOTS];
   logic       [     7:0] e_ret_fcsr        [RETIRE_SLOTS];
   logic       [     4:0] e_ret_flags       [RETIRE_SLOTS];
-  logic       [     7:0] e_sum_history     [ SEQ_HISTORY] [NUM_WAIT_RES];
+  bit                    e_wait            [       WARPS];  // refused on a resource, not woken
 
   // Divide queue and divider of the ALU
   int                    e_div_warp        [           $];
@@ -387,6 +393,24 @@ module tb_sched;
     return 1;
   endfunction
 
+  function automatic int mem_count(input int w);
+    return (m_issue_seq[w] - m_accept_seq[w]) & 7;
+  endfunction
+
+  function automatic bit mem_open(input int w, input int m);
+    return ((m - m_accept_seq[w]) & (MEM_SLOTS - 1)) < mem_count(w);
+  endfunction
+
+  function automatic bit rq_any(input int w);
+    for (int m = 0; m < MEM_SLOTS; m++) if (m_rq_valid[w][m]) return 1;
+    return 0;
+  endfunction
+
+  function automatic int rq_woken_slot(input int w);
+    for (int m = 0; m < MEM_SLOTS; m++) if (m_rq_valid[w][m] && m_rq_woken[w][m]) return m;
+    return -1;
+  endfunction
+
   // Hazard rules of one head, ignoring collector units. Counts the first rule that blocks.
   function automatic bit ready_ignoring_cu(input int w, input bit count);
     uop_t u = ibuf.head[w].uop;
@@ -406,13 +430,15 @@ module tb_sched;
     for (int c = 0; c < NUM_CU; c++) begin
       if (m_cu_busy[c] && m_cu_warp[c] == w) war_sources |= m_cu_reads[c];
     end
-    if (m_mem_pending[w]) war_sources |= reads(m_mem_uop[w]);
+    for (int m = 0; m < MEM_SLOTS; m++) if (mem_open(w, m)) war_sources |= reads(m_mem_uop[w][m]);
     if (writes(u) && war_sources[index_of(u.rd)]) begin
       if (count) stat_block_war++;
       return 0;
     end
     if (u.pipe == PIPE_LSU) begin
-      if (m_mem_pending[w] || m_rq_valid[w] ||
+      if (mem_count(w) >= MEM_SLOTS || rq_any(w) ||
+          (lsu_evt.refuse_valid && int'(lsu_evt.refuse_warp) == w) ||
+          ((class_of(u) == RETIRE_ATOMIC) && mem_count(w) != 0) ||
           (!u.mem.shared && (u.mem.kind inside {MEM_LOAD, MEM_STORE}) && m_atomics[w] != 0) ||
           ((class_of(
               u
@@ -475,7 +501,7 @@ module tb_sched;
     end
     if (cu_allows(PIPE_LSU)) begin
       for (int w = 0; w < WARPS; w++) begin
-        if (m_rq_valid[w] && m_rq_woken[w] && !warp_ctl.abort[w] &&
+        if (rq_woken_slot(w) >= 0 && !warp_ctl.abort[w] &&
             !(warp_ctl.init_valid && int'(warp_ctl.init_warp) == w) &&
             (replay_warp < 0 || m_rq_stamp[w] < m_rq_stamp[replay_warp]))
           replay_warp = w;
@@ -527,19 +553,20 @@ module tb_sched;
     m_loads[w] = 0;
     m_stores[w] = 0;
     m_atomics[w] = 0;
-    m_mem_pending[w] = 0;
+    m_issue_seq[w] = 0;
+    m_accept_seq[w] = 0;
     m_serial[w] = 0;
     m_trapped[w] = 0;
     m_fcsr[w] = '0;
     m_starve[w] = 0;
-    m_rq_valid[w] = 0;
-    m_rq_woken[w] = 0;
+    for (int m = 0; m < MEM_SLOTS; m++) begin
+      m_rq_valid[w][m] = 0;
+      m_rq_woken[w][m] = 0;
+    end
     m_div_wait[w] = 0;
   endtask
 
   task automatic model_update();
-    int budget[NUM_WAIT_RES];
-    int order[$];
     bit dropped[WARPS];
     int cu;
 
@@ -557,9 +584,9 @@ module tb_sched;
       if (class_of(u) == RETIRE_STORE) m_stores[d_warp]++;
       if (class_of(u) == RETIRE_ATOMIC) m_atomics[d_warp]++;
       if (u.pipe == PIPE_LSU) begin
-        m_mem_pending[d_warp] = 1;
-        m_mem_uop[d_warp] = u;
-        m_mem_pc[d_warp] = ibuf.head[d_warp].pc;
+        m_mem_uop[d_warp][m_issue_seq[d_warp]%MEM_SLOTS] = u;
+        m_mem_pc[d_warp][m_issue_seq[d_warp]%MEM_SLOTS] = ibuf.head[d_warp].pc;
+        m_issue_seq[d_warp] = (m_issue_seq[d_warp] + 1) & 7;
       end
       if (u.serial) m_serial[d_warp] = 1;
       if (is_divide(u)) begin
@@ -568,13 +595,14 @@ module tb_sched;
       end
       m_last_warp = d_warp;
     end else if (d_kind == KIND_REPLAY) begin
+      int m = rq_woken_slot(d_warp);
       cu = free_cu();
       m_cu_busy[cu] = 1;
       m_cu_pipe[cu] = PIPE_LSU;
       m_cu_warp[cu] = d_warp;
-      m_cu_reads[cu] = reads(m_mem_uop[d_warp]);
-      m_rq_valid[d_warp] = 0;
-      m_rq_woken[d_warp] = 0;
+      m_cu_reads[cu] = reads(m_mem_uop[d_warp][m]);
+      m_rq_valid[d_warp][m] = 0;
+      m_rq_woken[d_warp][m] = 0;
     end else if (d_kind == KIND_TRAP) begin
       m_trapped[d_warp] = 1;
     end
@@ -620,59 +648,63 @@ module tb_sched;
     end
 
     // Acceptance, refusal, abort drops and wake-up
-    if (lsu_evt.accept_valid) m_mem_pending[int'(lsu_evt.accept_warp)] = 0;
+    if (lsu_evt.accept_valid) begin
+      int w = int'(lsu_evt.accept_warp);
+      m_accept_seq[w] = (m_accept_seq[w] + 1) & 7;
+    end
     for (int w = 0; w < WARPS; w++) begin
       dropped[w] = warp_ctl.abort[w] &&
-          (m_rq_valid[w] || (lsu_evt.refuse_valid && int'(lsu_evt.refuse_warp) == w));
+          (rq_any(w) || (lsu_evt.refuse_valid && int'(lsu_evt.refuse_warp) == w));
     end
-    for (int r = 0; r < NUM_WAIT_RES; r++) budget[r] = int'(lsu_evt.wake_count[r]);
+    // Entries behind an older instruction wake once it is accepted.
     for (int w = 0; w < WARPS; w++) begin
-      if (m_rq_valid[w] && !m_rq_woken[w]) order.push_back(w);
-    end
-    // Oldest waiter first: take the smallest remaining stamp each round.
-    while (order.size() > 0) begin
-      int best = 0;
-      int w;
-      for (int i = 1; i < order.size(); i++) begin
-        if (m_rq_stamp[order[i]] < m_rq_stamp[order[best]]) best = i;
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (m_rq_valid[w][m] && !m_rq_woken[w][m] && m_rq_behind[w][m] &&
+            m_rq_seq[w][m] == m_accept_seq[w])
+          m_rq_woken[w][m] = 1;
       end
-      w = order[best];
-      order.delete(best);
-      if (budget[m_rq_res[w]] > 0) begin
-        budget[m_rq_res[w]]--;
-        m_rq_woken[w] = 1;
+    end
+    // The LSU wakes the one entry of a warp that waits on a resource.
+    for (int w = 0; w < WARPS; w++) begin
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (lsu_evt.wake[w] && m_rq_valid[w][m] && !m_rq_woken[w][m] && !m_rq_behind[w][m])
+          m_rq_woken[w][m] = 1;
       end
     end
     if (lsu_evt.refuse_valid) begin
       int w = int'(lsu_evt.refuse_warp);
+      int m = int'(lsu_evt.refuse_seq) % MEM_SLOTS;
       wait_res_e r = lsu_evt.refuse_res;
-      m_rq_valid[w] = 1;
-      m_rq_res[w]   = r;
-      m_rq_mask[w]  = lsu_evt.refuse_mask;
-      m_rq_stamp[w] = stamp++;
-      m_rq_woken[w] = 0;
-      if (lsu_evt.refuse_seq != m_sum[r]) begin
-        m_rq_woken[w] = 1;
-        stat_wake_at_once++;
-      end else if (budget[r] > 0) begin
-        budget[r]--;
-        m_rq_woken[w] = 1;
+      m_rq_valid[w][m]  = 1;
+      m_rq_mask[w][m]   = lsu_evt.refuse_mask;
+      m_rq_seq[w][m]    = int'(lsu_evt.refuse_seq);
+      m_rq_behind[w][m] = (r == WAIT_BEHIND);
+      m_rq_stamp[w]     = stamp++;
+      m_rq_woken[w][m]  = 0;
+      if (r == WAIT_BEHIND) begin
+        if (int'(lsu_evt.refuse_seq) == m_accept_seq[w]) m_rq_woken[w][m] = 1;
+      end else begin
+        m_rq_res[w] = r;
+        if (lsu_evt.wake[w]) begin
+          m_rq_woken[w][m] = 1;
+          stat_wake_at_once++;
+        end
       end
     end
     for (int w = 0; w < WARPS; w++) begin
       if (dropped[w]) begin
-        m_rq_valid[w] = 0;
-        m_rq_woken[w] = 0;
-        m_mem_pending[w] = 0;
+        for (int m = 0; m < MEM_SLOTS; m++) begin
+          m_rq_valid[w][m] = 0;
+          m_rq_woken[w][m] = 0;
+        end
         stat_drop++;
         drop_count[w]++;
       end
       if (m_inflight[w] == 0) begin
-        m_mem_pending[w] = 0;
+        m_accept_seq[w] = m_issue_seq[w];
         m_serial[w] = 0;
       end
     end
-    for (int r = 0; r < NUM_WAIT_RES; r++) m_sum[r] += 8'(lsu_evt.wake_count[r]);
 
     // Launch
     if (warp_ctl.init_valid) begin
@@ -692,7 +724,8 @@ module tb_sched;
     end else if (want_issue) begin
       if (int'(issue.warp) != exp_warp || int'(issue.cu) != exp_cu ||
           issue.uop !== exp_uop || issue.pc !== exp_pc || issue.mask !== exp_mask ||
-          issue.replay !== (exp_kind == KIND_REPLAY) || issue.fcsr !== exp_fcsr) begin
+          issue.replay !== (exp_kind == KIND_REPLAY) || issue.fcsr !== exp_fcsr ||
+          (exp_uop.pipe == PIPE_LSU && int'(issue.seq) != exp_seq)) begin
         $error(
             "cycle %0d: issue warp %0d cu %0d pc %h replay %0b, model expects warp %0d cu %0d pc %h replay %0b",
             cycle, issue.warp, issue.cu, issue.pc, issue.replay, exp_warp, exp_cu, exp_pc,
@@ -723,9 +756,16 @@ module tb_sched;
     exp_warp = d_warp;
     exp_cu   = free_cu();
     if (d_kind == KIND_REPLAY) begin
-      exp_uop  = m_mem_uop[d_warp];
-      exp_pc   = m_mem_pc[d_warp];
-      exp_mask = m_rq_mask[d_warp];
+      int m = rq_woken_slot(d_warp);
+      exp_uop  = m_mem_uop[d_warp][m];
+      exp_pc   = m_mem_pc[d_warp][m];
+      exp_mask = m_rq_mask[d_warp][m];
+      exp_seq  = m_rq_seq[d_warp][m];
+    end else if (d_kind == KIND_NEW && ibuf.head[d_warp].uop.pipe == PIPE_LSU) begin
+      exp_uop  = ibuf.head[d_warp].uop;
+      exp_pc   = ibuf.head[d_warp].pc;
+      exp_mask = ibuf.head[d_warp].mask;
+      exp_seq  = m_issue_seq[d_warp];
     end else begin
       exp_uop  = ibuf.head[d_warp].uop;
       exp_pc   = ibuf.head[d_warp].pc;
@@ -753,10 +793,16 @@ module tb_sched;
 
   task automatic env_reset();
     for (int c = 0; c < NUM_CU; c++) e_cu_valid[c] = 0;
-    for (int w = 0; w < WARPS; w++) e_lsu_valid[w] = 0;
+    for (int w = 0; w < WARPS; w++) begin
+      e_lsu_timer[w].delete();
+      e_lsu_uop[w].delete();
+      e_lsu_mask[w].delete();
+      e_lsu_seq[w].delete();
+      e_lsu_next[w] = 0;
+      for (int m = 0; m < MEM_SLOTS; m++) e_ref_valid[w][m] = 0;
+    end
     for (int i = 0; i < RETIRE_SLOTS; i++) e_ret_valid[i] = 0;
-    for (int h = 0; h < SEQ_HISTORY; h++)
-      for (int r = 0; r < NUM_WAIT_RES; r++) e_sum_history[h][r] = '0;
+    for (int w = 0; w < WARPS; w++) e_wait[w] = 0;
     e_div_warp.delete();
     e_div_uop.delete();
     e_div_busy = 0;
@@ -766,29 +812,41 @@ module tb_sched;
     logic [NUM_CU-1:0] collected = '0;
     int used = 0;
     int width;
-    logic [5:0] wake[NUM_WAIT_RES];
+    logic [WARPS-1:0] wake = '0;
     bit accept_valid = 0;
     int accept_warp = 0;
     bit refuse_valid = 0;
     int refuse_warp = 0;
     lane_mask_t refuse_mask = '0;
     wait_res_e refuse_res = WAIT_MSHR;
-    logic [7:0] refuse_seq = '0;
+    int refuse_seq = 0;
 
     // Fetch: pops take effect now, the next head shows next cycle.
     if (ibuf.pop) prog_pos[int'(ibuf.pop_warp)]++;
-    if (warp_ctl.init_valid) launched[int'(warp_ctl.init_warp)] = 1;
+    if (warp_ctl.init_valid) begin
+      launched[int'(warp_ctl.init_warp)] = 1;
+      e_lsu_next[int'(warp_ctl.init_warp)] = 0;
+    end
     for (int w = 0; w < WARPS; w++) begin
       bit show = launched[w] && (prog_pos[w] < prog_len[w]) && !chance(knob_bubble_pct);
       ibuf.head_valid[w] <= show;
       ibuf.head[w] <= show ? prog[w][prog_pos[w]] : 'x;
     end
 
-    // Collector units
+    // Collector units. A memory instruction waits while a unit holds an older one of its warp.
     for (int c = 0; c < NUM_CU; c++) begin
       if (e_cu_valid[c]) begin
+        bit behind = 0;
+        if (e_cu_uop[c].pipe == PIPE_LSU) begin
+          for (int d = 0; d < NUM_CU; d++) begin
+            if (d != c && e_cu_valid[d] && e_cu_uop[d].pipe == PIPE_LSU &&
+                e_cu_warp[d] == e_cu_warp[c] && seq_older(mem_seq_t'(e_cu_seq[d]),
+                                                            mem_seq_t'(e_cu_seq[c])))
+              behind = 1;
+          end
+        end
         if (e_cu_timer[c] > 0) e_cu_timer[c]--;
-        else begin
+        else if (!behind) begin
           int w = e_cu_warp[c];
           collected[c]  = 1'b1;
           e_cu_valid[c] = 0;
@@ -800,10 +858,11 @@ module tb_sched;
             e_div_warp.push_back(w);
             e_div_uop.push_back(e_cu_uop[c]);
           end else if (e_cu_uop[c].pipe == PIPE_LSU) begin
-            e_lsu_valid[w] = 1;
-            e_lsu_timer[w] = rnd(knob_lsu_delay_max + 1);
-            e_lsu_uop[w]   = e_cu_uop[c];
-            e_lsu_mask[w]  = e_cu_mask[c];
+            e_lsu_timer[w].push_back(rnd(knob_lsu_delay_max + 1));
+            e_lsu_uop[w].push_back(e_cu_uop[c]);
+            e_lsu_mask[w].push_back(e_cu_mask[c]);
+            e_lsu_seq[w].push_back(e_cu_seq[c]);
+            e_ref_valid[w][e_cu_seq[c]%MEM_SLOTS] = 0;
           end else begin
             add_retire(w, e_cu_uop[c], 1 + rnd(knob_latency_max));
           end
@@ -817,6 +876,7 @@ module tb_sched;
       e_cu_warp[c]  = int'(issue.warp);
       e_cu_uop[c]   = issue.uop;
       e_cu_mask[c]  = issue.mask;
+      e_cu_seq[c]   = int'(issue.seq);
     end
     issue.collected <= collected;
 
@@ -838,61 +898,81 @@ module tb_sched;
       issue.div_start <= 1'b0;
     end
 
-    // Resource frees and the LSU's own wake sums
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      wake[r] = knob_auto_wake ? (chance(knob_wake_pct) ? 6'(1 + rnd(2)) : 6'd0) : forced_wake[r];
-    end
-
-    // The sequence of a refusal counts every free sent before the cycle it is sent in.
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      e_sum_history[0][r] = e_sum_history[0][r] + 8'(lsu_evt.wake_count[r]);
-    end
-
-    // LSU: one acceptance or refusal a cycle
+    // LSU: one acceptance or refusal a cycle, the oldest instruction of a warp first. An
+    // instruction behind an unaccepted older one is refused for that.
     for (int w = 0; w < WARPS; w++) begin
-      if (e_lsu_valid[w] && e_lsu_timer[w] > 0) e_lsu_timer[w]--;
+      if (e_lsu_uop[w].size() > 0 && e_lsu_timer[w][0] > 0) e_lsu_timer[w][0]--;
     end
     for (int w = 0; w < WARPS; w++) begin
-      if (e_lsu_valid[w] && e_lsu_timer[w] == 0 && !hold_lsu[w] && !accept_valid &&
+      if (e_lsu_uop[w].size() > 0 && e_lsu_timer[w][0] == 0 && !hold_lsu[w] && !accept_valid &&
           !refuse_valid) begin
-        bit fence = (e_lsu_uop[w].mem.kind == MEM_FENCE);
-        bit refuse = (force_refuse[w] >= 0) || (!fence && chance(knob_refuse_pct));
+        bit fence = (e_lsu_uop[w][0].mem.kind == MEM_FENCE);
+        bit behind = (e_lsu_seq[w][0] != e_lsu_next[w]);
+        bit refuse = behind || (force_refuse[w] >= 0) || (!fence && chance(knob_refuse_pct));
         if (refuse) begin
-          int stale = (force_refuse[w] >= 0) ? force_refuse[w] : int'(chance(knob_stale_pct));
+          int at_once = (force_refuse[w] >= 0) ? force_refuse[w] : int'(chance(knob_stale_pct));
           refuse_valid = 1;
           refuse_warp  = w;
-          refuse_res   = (force_refuse[w] >= 0) ? force_res[w] : wait_res_e'(rnd(NUM_WAIT_RES));
-          refuse_mask  = e_lsu_mask[w];
-          if ($countones(refuse_mask) > 1 && chance(60))
+          refuse_res   = behind ? WAIT_BEHIND :
+              (force_refuse[w] >= 0) ? force_res[w] : wait_res_e'(rnd(WAIT_BEHIND));
+          refuse_mask  = e_lsu_mask[w][0];
+          refuse_seq   = e_lsu_seq[w][0];
+          if (!behind && $countones(refuse_mask) > 1 && chance(60))
             refuse_mask &= ~(refuse_mask & -refuse_mask);
-          refuse_seq = e_sum_history[0][refuse_res];
-          if (stale != 0) refuse_seq = e_sum_history[0][refuse_res] - 8'd1;
-          force_refuse[w] = -1;
-          e_lsu_valid[w]  = 0;
-          e_ref_uop[w]    = e_lsu_uop[w];
+          if (!behind) begin
+            e_wait[w] = 1;
+            if (at_once != 0) begin
+              wake[w] = 1'b1;
+              e_wait[w] = 0;
+            end
+          end
+          if (!behind) force_refuse[w] = -1;
+          e_ref_valid[w][refuse_seq%MEM_SLOTS] = 1;
+          e_ref_uop[w][refuse_seq%MEM_SLOTS]   = e_lsu_uop[w][0];
         end else begin
           if (!fence || knob_fence_accept) begin
             accept_valid = 1;
             accept_warp  = w;
           end
-          add_retire(w, e_lsu_uop[w], 1 + rnd(knob_latency_max * 2));
-          e_lsu_valid[w] = 0;
+          e_lsu_next[w] = (e_lsu_next[w] + 1) & 7;
+          add_retire(w, e_lsu_uop[w][0], 1 + rnd(knob_latency_max * 2));
         end
+        void'(e_lsu_timer[w].pop_front());
+        void'(e_lsu_uop[w].pop_front());
+        void'(e_lsu_mask[w].pop_front());
+        void'(e_lsu_seq[w].pop_front());
       end
     end
-    lsu_evt.accept_valid <= accept_valid;
-    lsu_evt.accept_warp  <= lwarp_id_t'(accept_warp);
-    lsu_evt.refuse_valid <= refuse_valid;
-    lsu_evt.refuse_warp  <= lwarp_id_t'(refuse_warp);
-    lsu_evt.refuse_mask  <= refuse_mask;
-    lsu_evt.refuse_res   <= refuse_res;
-    lsu_evt.refuse_seq   <= refuse_seq;
-    for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= wake[r];
+    lsu_evt.accept_valid  <= accept_valid;
+    lsu_evt.accept_warp   <= lwarp_id_t'(accept_warp);
+    lsu_evt.refuse_valid  <= refuse_valid;
+    lsu_evt.refuse_warp   <= lwarp_id_t'(refuse_warp);
+    lsu_evt.refuse_mask   <= refuse_mask;
+    lsu_evt.refuse_res    <= refuse_res;
+    lsu_evt.refuse_seq    <= mem_seq_t'(refuse_seq);
+    // Wake-ups of waiting refusals, at the earliest together with the refusal
+    for (int w = 0; w < WARPS; w++) begin
+      if (e_wait[w] && (forced_wake[w] || (knob_auto_wake && chance(knob_wake_pct)))) begin
+        wake[w] = 1'b1;
+        e_wait[w] = 0;
+      end
+    end
+    lsu_evt.wake <= wake;
 
 
     // A dropped entry retires through the LSU once its accepted lines are done.
     for (int w = 0; w < WARPS; w++) begin
-      if (lsu_evt.drop[w]) add_retire(w, e_ref_uop[w], 1 + rnd(3));
+      if (lsu_evt.drop[w] != '0) e_wait[w] = 0;
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (lsu_evt.drop[w][m]) begin
+          if (!e_ref_valid[w][m]) begin
+            $error("cycle %0d: warp %0d entry %0d dropped but not refused", cycle, w, m);
+            errors++;
+          end
+          add_retire(w, e_ref_uop[w][m], 1 + rnd(3));
+          e_ref_valid[w][m] = 0;
+        end
+      end
     end
 
     // Retirement ports
@@ -927,7 +1007,7 @@ module tb_sched;
 
   function automatic bit env_empty();
     for (int c = 0; c < NUM_CU; c++) if (e_cu_valid[c]) return 0;
-    for (int w = 0; w < WARPS; w++) if (e_lsu_valid[w]) return 0;
+    for (int w = 0; w < WARPS; w++) if (e_lsu_uop[w].size() > 0) return 0;
     if (e_div_busy || e_div_warp.size() > 0) return 0;
     for (int i = 0; i < RETIRE_SLOTS; i++) if (e_ret_valid[i]) return 0;
     return 1;
@@ -935,6 +1015,29 @@ module tb_sched;
 
   // CYCLE LOOP
   // +checker_only leaves the comparison to the bound assertions, to show that they fire alone.
+  // +trace_warp=N prints the memory events of local warp N.
+  int trace_warp = -1;
+  initial void'($value$plusargs("trace_warp=%d", trace_warp));
+
+  task automatic trace_events();
+    int w = trace_warp;
+    if (issue.valid && int'(issue.warp) == w && issue.uop.pipe == PIPE_LSU)
+      $display("%0d: issue number %0d replay %0b", cycle, issue.seq, issue.replay);
+    if (lsu_evt.accept_valid && int'(lsu_evt.accept_warp) == w)
+      $display("%0d: accept (model oldest %0d)", cycle, m_accept_seq[w]);
+    if (lsu_evt.refuse_valid && int'(lsu_evt.refuse_warp) == w)
+      $display("%0d: refuse number %0d reason %s", cycle, lsu_evt.refuse_seq,
+               lsu_evt.refuse_res.name());
+    if (lsu_evt.wake[w]) $display("%0d: wake", cycle);
+    if (lsu_evt.drop[w] != '0) $display("%0d: drop %b", cycle, lsu_evt.drop[w]);
+    for (int k = 0; k < PORTS; k++) begin
+      if (retire.valid[k] && int'(retire.warp[k]) == w)
+        $display("%0d: retire class %s (inflight %0d)", cycle, retire.rclass[k].name(),
+                 m_inflight[w]);
+    end
+    if (warp_ctl.abort[w]) $display("%0d: abort", cycle);
+  endtask
+
   bit model_checks;
   initial model_checks = !$test$plusargs("checker_only");
 
@@ -946,7 +1049,7 @@ module tb_sched;
       issue.div_start <= 1'b0;
       lsu_evt.accept_valid <= 1'b0;
       lsu_evt.refuse_valid <= 1'b0;
-      for (int r = 0; r < NUM_WAIT_RES; r++) lsu_evt.wake_count[r] <= '0;
+      lsu_evt.wake <= '0;
       for (int k = 0; k < PORTS; k++) retire.valid[k] <= 1'b0;
       for (int w = 0; w < WARPS; w++) ibuf.head_valid[w] <= 1'b0;
     end else begin
@@ -973,6 +1076,7 @@ module tb_sched;
         stat_trap++;
         trap_log_warp.push_back(d_warp);
       end
+      if (trace_warp >= 0) trace_events();
       model_update();
       env_step();
       if (errors > 20) $fatal(1, "too many mismatches");
@@ -993,10 +1097,7 @@ module tb_sched;
       launched[w] = 0;
     end
     for (int c = 0; c < NUM_CU; c++) m_cu_busy[c] = 0;
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      m_sum[r] = '0;
-      forced_wake[r] = '0;
-    end
+    for (int w = 0; w < WARPS; w++) forced_wake[w] = 0;
     m_last_warp = 0;
     m_div_count = 0;
     m_div_last  = 0;
@@ -1061,7 +1162,7 @@ module tb_sched;
   function automatic bit all_done();
     for (int w = 0; w < WARPS; w++) begin
       if (prog_pos[w] < prog_len[w] && !m_trapped[w] && !warp_ctl.abort[w]) return 0;
-      if (m_inflight[w] != 0 || m_rq_valid[w]) return 0;
+      if (m_inflight[w] != 0 || rq_any(w)) return 0;
     end
     return env_empty();
   endfunction
@@ -1075,7 +1176,7 @@ module tb_sched;
         for (int w = 0; w < WARPS; w++) begin
           $display(
               "  warp %0d pos %0d/%0d inflight %0d replay %0b woken %0b idle %0b head_valid %0b",
-              w, prog_pos[w], prog_len[w], m_inflight[w], m_rq_valid[w], m_rq_woken[w],
+              w, prog_pos[w], prog_len[w], m_inflight[w], rq_any(w), rq_woken_slot(w) >= 0,
               warp_idle[w], ibuf.head_valid[w]);
         end
         for (int c = 0; c < NUM_CU; c++)
@@ -1216,7 +1317,7 @@ module tb_sched;
   // Refusals that race with frees (wake at once), one woken in its arrival cycle, one that waits.
   task automatic phase_wake_race();
     int replays_before;
-    start_phase("refusal after free", 32'h5eed_0005, 1'b0);
+    start_phase("wake-up with the refusal", 32'h5eed_0005, 1'b0);
     set_knobs_default();
     knob_auto_wake = 0;
     knob_refuse_pct = 0;
@@ -1234,26 +1335,24 @@ module tb_sched;
     launch(1);
     launch(2);
     repeat (40) @(posedge clk);
-    expect_true(replay_count[0] == 1, "stale refusal must be woken at once");
-    expect_true(replay_count[2] == 0, "a refusal with a current sequence must wait");
-    // Warp 1 is refused in the same cycle as a free of its resource.
+    expect_true(replay_count[0] == 1, "a refusal woken in its own cycle must replay");
+    expect_true(replay_count[2] == 0, "a refusal without a wake-up must wait");
+    // Warp 1 is refused in the cycle of its wake-up.
+    forced_wake[1] = 1;
     hold_lsu[1] <= 0;
-    forced_wake[WAIT_WTRACK] <= 6'd1;
-    @(posedge clk);
-    forced_wake[WAIT_WTRACK] <= 6'd0;
     repeat (20) @(posedge clk);
-    expect_true(replay_count[1] == 1, "a refusal in the cycle of a free must be woken by it");
+    expect_true(replay_count[1] == 1, "a refusal in the cycle of its wake-up must replay");
     replays_before = replay_count[2];
-    forced_wake[WAIT_MSHR] <= 6'd1;
-    @(posedge clk);
-    forced_wake[WAIT_MSHR] <= 6'd0;
-    run_to_end("refusal after free");
-    expect_true(replays_before == 0 && replay_count[2] == 1, "waiting refusal must wake on a free");
+    forced_wake[2] = 1;
+    run_to_end("wake-up with the refusal");
+    expect_true(replays_before == 0 && replay_count[2] == 1, "waiting refusal must wake");
   endtask
 
-  // Two waiters on one resource and a single free: the older one goes first.
+  // Four waiters on one resource: each wake-up wakes its own warp only.
   task automatic phase_wake_order();
-    start_phase("oldest waiter first", 32'h5eed_0006, 1'b0);
+    int order[4] = '{2, 0, 3, 1};
+    int replays_before;
+    start_phase("wake-up of one warp", 32'h5eed_0006, 1'b0);
     set_knobs_default();
     knob_auto_wake = 0;
     knob_refuse_pct = 0;
@@ -1269,14 +1368,14 @@ module tb_sched;
     launch(0);
     launch(2);
     repeat (30) @(posedge clk);
+    replays_before = stat_replay;
     for (int i = 0; i < 4; i++) begin
-      forced_wake[WAIT_BANK] <= 6'd1;
-      @(posedge clk);
-      forced_wake[WAIT_BANK] <= 6'd0;
+      forced_wake[order[i]] = 1;
       repeat (10) @(posedge clk);
-      expect_true(stat_replay >= i + 1, "one free must wake one waiter");
+      expect_true(replay_count[order[i]] == 1 && stat_replay == replays_before + i + 1,
+                  "a wake-up must replay its own warp and no other");
     end
-    run_to_end("oldest waiter first");
+    run_to_end("wake-up of one warp");
   endtask
 
   // Abort while a partly accepted load waits in the replay queue, then relaunch the slot.
@@ -1297,7 +1396,7 @@ module tb_sched;
     launch(0);
     launch(1);
     repeat (40) @(posedge clk);
-    expect_true(m_rq_valid[0], "abort: load must be waiting in the replay queue");
+    expect_true(rq_any(0), "abort: load must be waiting in the replay queue");
     expect_true(!warp_idle[0], "abort: warp with a replay entry is not idle");
     warp_ctl.abort[0] <= 1'b1;
     repeat (10) @(posedge clk);
