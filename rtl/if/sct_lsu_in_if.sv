@@ -11,10 +11,11 @@ interface sct_lsu_in_if;
   word_t      pc;
   lane_mask_t mask;
   logic       replay;
+  mem_seq_t   seq;
   warp_data_t a;  // rs1, the addresses
   warp_data_t b;  // rs2, the store or atomic data
 
-  modport opc(output valid, warp, uop, pc, mask, replay, a, b, input ready);
-  modport lsu(input valid, warp, uop, pc, mask, replay, a, b, output ready);
+  modport opc(output valid, warp, uop, pc, mask, replay, seq, a, b, input ready);
+  modport lsu(input valid, warp, uop, pc, mask, replay, seq, a, b, output ready);
 
 endinterface

@@ -221,6 +221,7 @@ module sct_opc
   assign issue_head.pc     = issue.pc;
   assign issue_head.mask   = issue.mask;
   assign issue_head.replay = issue.replay;
+  assign issue_head.seq    = issue.seq;
   assign issue_head.fcsr   = issue.fcsr;
 
   assign issue_rs[0]       = issue.uop.rs1;
@@ -419,6 +420,25 @@ module sct_opc
     );
   end
 
+  // MEMORY ORDER
+  // A unit with a memory instruction waits while another unit holds an older one of its warp,
+  // so that the warp's memory instructions reach the LSU in issue order.
+  logic [NUM_CU-1:0] lsu_behind;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CU; c++) begin
+      lsu_behind[c] = 1'b0;
+      for (int d = 0; d < NUM_CU; d++) begin
+        if ((d != c) && cu_valid[d] && (cu_head[d].uop.pipe == PIPE_LSU) &&
+            (cu_head[d].warp == cu_head[c].warp) && seq_older(cu_head[d].seq, cu_head[c].seq))
+          lsu_behind[c] = 1'b1;
+      end
+      if (issue.valid && (issue.uop.pipe == PIPE_LSU) && (issue.warp == cu_head[c].warp) &&
+          seq_older(issue.seq, cu_head[c].seq))
+        lsu_behind[c] = 1'b1;
+    end
+  end
+
   // STAGING
   logic       [NUM_PIPES-1:0] stage_free;
   logic       [   NUM_CU-1:0] move_req   [NUM_PIPES];
@@ -432,6 +452,9 @@ module sct_opc
       for (int c = 0; c < NUM_CU; c++) begin
         move_req[q][c] = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q);
       end
+    end
+    for (int c = 0; c < NUM_CU; c++) begin
+      if (lsu_behind[c]) move_req[STAGE_LSU][c] = 1'b0;
     end
   end
 
@@ -576,6 +599,7 @@ module sct_opc
   assign to_lsu.pc     = lsu_head_q.pc;
   assign to_lsu.mask   = lsu_head_q.mask;
   assign to_lsu.replay = lsu_head_q.replay;
+  assign to_lsu.seq    = lsu_head_q.seq;
   assign to_lsu.a      = lsu_a_q;
   assign to_lsu.b      = lsu_b_q;
 

@@ -45,7 +45,11 @@ module sct_opc_chk
     input half_data_t pipe_a[NUM_PIPES],
     input half_data_t pipe_b[NUM_PIPES],
     input half_data_t pipe_c[NUM_PIPES],
-    input logic [NUM_PIPES-1:0] stage_free
+    input logic [NUM_PIPES-1:0] stage_free,
+    input logic issue_valid,
+    input lwarp_id_t issue_warp,
+    input pipe_e issue_pipe,
+    input mem_seq_t issue_seq
 );
 
   localparam int unsigned AGE_W = $clog2(COLLECT_BOUND + 1);
@@ -57,6 +61,32 @@ module sct_opc_chk
   localparam int unsigned READ_BOUND = NUM_SLOTS - 1;  // reads of other rows of one bank
   localparam int unsigned MOVE_W = $clog2(MOVE_BOUND + 1);
   localparam int unsigned READ_W = $clog2(READ_BOUND + 1);
+
+  // MEMORY ORDER
+  // A memory instruction is behind while a unit or the issue register holds an older one of
+  // its warp.
+  logic [NUM_CU-1:0] mem_behind;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CU; c++) begin
+      mem_behind[c] = 1'b0;
+      if (cu_valid[c] && (cu_head[c].uop.pipe == PIPE_LSU)) begin
+        for (int d = 0; d < NUM_CU; d++) begin
+          if ((d != c) && cu_valid[d] && (cu_head[d].uop.pipe == PIPE_LSU) &&
+              (cu_head[d].warp == cu_head[c].warp) && seq_older(cu_head[d].seq, cu_head[c].seq))
+            mem_behind[c] = 1'b1;
+        end
+        if (issue_valid && (issue_pipe == PIPE_LSU) && (issue_warp == cu_head[c].warp) &&
+            seq_older(issue_seq, cu_head[c].seq))
+          mem_behind[c] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CU; c++) begin : g_order
+    a_memory_move_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cu_move[c] |-> !mem_behind[c]);
+  end
 
   default clocking @(posedge clk_i);
   endclocking
@@ -149,7 +179,7 @@ module sct_opc_chk
       end
     end
 
-    assign counted = cu_valid[c] && (!cu_complete[c] || stage_open);
+    assign counted = cu_valid[c] && (!cu_complete[c] || stage_open) && !mem_behind[c];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) age_q <= '0;
@@ -173,7 +203,7 @@ module sct_opc_chk
     end
 
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || !cu_complete[c] || cu_move[c]) passed_q <= '0;
+      if (!rst_ni || !cu_complete[c] || cu_move[c] || mem_behind[c]) passed_q <= '0;
       else if (other_move && passed_q != MOVE_W'(MOVE_BOUND)) passed_q <= passed_q + 1'b1;
     end
 
@@ -240,7 +270,7 @@ module sct_opc_chk
 
     always_comb begin
       for (int c = 0; c < NUM_CU; c++) begin
-        want[c]  = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q);
+        want[c]  = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q) && !mem_behind[c];
         moved[c] = cu_move[c] && cu_head[c].uop.pipe == pipe_e'(q);
       end
     end
@@ -371,5 +401,9 @@ bind sct_opc sct_opc_chk u_sct_opc_chk (
     .pipe_a      (pipe_a),
     .pipe_b      (pipe_b),
     .pipe_c      (pipe_c),
-    .stage_free  (stage_free)
+    .stage_free  (stage_free),
+    .issue_valid (issue.valid),
+    .issue_warp  (issue.warp),
+    .issue_pipe  (issue.uop.pipe),
+    .issue_seq   (issue.seq)
 );

@@ -20,6 +20,7 @@ package sct_opc_pkg;
     word_t      pc;
     lane_mask_t mask;
     logic       replay;
+    mem_seq_t   seq;
     logic [7:0] fcsr;
   } opc_head_t;
 

@@ -24,7 +24,10 @@ module sct_opc_stage
 
   logic       valid_q;
   logic       beat_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequence number is read by the LSU only
   opc_head_t  head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   warp_data_t a_q;
   warp_data_t b_q;
   warp_data_t c_q;

@@ -141,6 +141,7 @@ module tb_opc;
     uop_t          uop;
     lane_mask_t    mask;
     logic          replay;
+    mem_seq_t      seq;
     logic [7:0]    fcsr;
     int            pipe;
     int            chunks;    // writebacks, the last one retires
@@ -155,6 +156,11 @@ module tb_opc;
   } inst_t;
 
   inst_t      insts             [int];
+  mem_seq_t   mem_next          [WARPS_PER_PARTITION] = '{default: '0};  // next memory issue
+  mem_seq_t   mem_sent          [WARPS_PER_PARTITION] = '{default: '0};  // next into the LSU
+  int         mem_open          [WARPS_PER_PARTITION] = '{default: 0};  // not yet in the LSU
+  int         lsu_in_order = 0;
+  int         mem_waits = 0;  // cycles a memory instruction waited behind an older one
   warp_data_t exp_a             [int];
   warp_data_t exp_b             [int];
   warp_data_t exp_c             [int];
@@ -286,6 +292,8 @@ module tb_opc;
     int l;
     l = int'(in.warp);
     if (!live[l]) return 1'b0;
+    // The scheduler keeps at most four memory instructions of a warp before acceptance.
+    if (in.pipe == 3 && mem_open[l] >= MEM_SLOTS) return 1'b0;
     if (in.uop.rs1_re && src_blocked(l, in.uop.rs1)) return 1'b0;
     if (in.uop.rs2_re && src_blocked(l, in.uop.rs2)) return 1'b0;
     if (in.uop.rs3_re && src_blocked(l, in.uop.rs3)) return 1'b0;
@@ -301,6 +309,7 @@ module tb_opc;
     in.uop = '0;
     in.mask = '0;
     in.replay = 1'b0;
+    in.seq = '0;
     in.fcsr = '0;
     in.pipe = 0;
     in.chunks = 0;
@@ -602,7 +611,12 @@ module tb_opc;
             issue.uop = in.uop;
             issue.pc = word_t'(issuing_id) << 2;
             issue.mask = in.mask;
+            if (in.pipe == 3) begin
+              in.seq = mem_next[int'(in.warp)];
+              issuing_inst.seq = in.seq;
+            end
             issue.replay = in.replay;
+            issue.seq = in.seq;
             issue.fcsr = in.fcsr;
             if (cu_busy[cu]) same_cycle_reuse++;
           end
@@ -617,6 +631,21 @@ module tb_opc;
       if (op_wait[c][o]) return 1'b0;
     end
     return cycle >= cu_done_at[c];
+  endfunction
+
+  // A memory instruction waits while a unit or the issue register holds an older one of its warp.
+  function automatic bit mem_behind(int c);
+    inst_t in;
+    if (!cu_busy[c]) return 1'b0;
+    in = insts[cu_inst[c]];
+    if (in.pipe != 3) return 1'b0;
+    for (int d = 0; d < NUM_CU; d++) begin
+      if (d != c && cu_busy[d] && insts[cu_inst[d]].pipe == 3 && insts[cu_inst[d]].warp == in.warp &&
+          seq_older(insts[cu_inst[d]].seq, in.seq))
+        return 1'b1;
+    end
+    return issue.valid && issue.uop.pipe == PIPE_LSU && issue.warp == in.warp &&
+        seq_older(issue.seq, in.seq);
   endfunction
 
   // The staging register takes a unit when it is empty or sends its last beat.
@@ -764,7 +793,8 @@ module tb_opc;
         int first_unit;
         first_unit = -1;
         for (int c = NUM_CU - 1; c >= 0; c--) begin
-          if (cu_busy[c] && complete(c) && insts[cu_inst[c]].pipe == q) first_unit = c;
+          if (cu_busy[c] && complete(c) && insts[cu_inst[c]].pipe == q && !mem_behind(c))
+            first_unit = c;
         end
         if (move_fresh[q] && first_unit >= 0 && issue.collected != '0) begin
           for (int d = 0; d < NUM_CU; d++) begin
@@ -783,7 +813,11 @@ module tb_opc;
       end
 
       for (int c = 0; c < NUM_CU; c++) begin
-        if (cu_busy[c] && !issue.collected[c] && complete(c)) begin
+        if (mem_behind(c)) begin
+          cu_passed[c] = 0;
+          if (issue.collected[c]) fail($sformatf("unit %0d moved ahead of an older memory instruction", c));
+          mem_waits++;
+        end else if (cu_busy[c] && !issue.collected[c] && complete(c)) begin
           int q;
           bit moved;
           q = insts[cu_inst[c]].pipe;
@@ -873,6 +907,10 @@ module tb_opc;
         end
         if (in.uop.rd_we && !is_x0(in.uop.rd)) pend[l][slot_of(in.uop.rd)] = 1'b1;
         in_flight[l]++;
+        if (in.pipe == 3) begin
+          mem_next[l] = mem_seq_t'(mem_next[l] + 1'b1);
+          mem_open[l]++;
+        end
         if (in.trigger) release_hold = 1'b1;
         issuing = 1'b0;
       end
@@ -898,6 +936,15 @@ module tb_opc;
               fail($sformatf("pipe %0d got inst %0d before collection", q, id));
           end
           if (q == 3) begin
+            // A warp's memory instructions reach the LSU in issue order.
+            if (lsu_port.seq != mem_sent[int'(lsu_port.warp)])
+              fail($sformatf("LSU got number %0d of warp %0d, expected %0d", lsu_port.seq,
+                             lsu_port.warp, mem_sent[int'(lsu_port.warp)]));
+            if (insts.exists(id) && lsu_port.seq != insts[id].seq)
+              fail($sformatf("LSU number of inst %0d differs", id));
+            mem_sent[int'(lsu_port.warp)] = mem_seq_t'(lsu_port.seq + 1'b1);
+            mem_open[int'(lsu_port.warp)]--;
+            lsu_in_order++;
             if (insts.exists(id) && exp_a.exists(id)) begin
               check_operand("a", id, q, lsu_port.a, exp_a[id]);
               check_operand("b", id, q, lsu_port.b, exp_b[id]);
@@ -1335,10 +1382,13 @@ module tb_opc;
     $display("most passed over: %0d reads of other rows, %0d moves of other units",
              most_reads_passed, most_moves_passed);
     $display("units read from three banks in one cycle %0d", three_bank_reads);
+    $display("memory instructions into the LSU %0d, cycles behind an older one %0d", lsu_in_order,
+             mem_waits);
     if (most_moves_passed != MOVE_TURN)
       fail($sformatf("no unit waited out a full turn of %0d moves", MOVE_TURN));
     if (operand_checks < 1000 || partial_writes < 100 || conflicts < 100 || retired < 1000 ||
-        same_cycle_reuse == 0 || read_after_retire == 0 || three_bank_reads == 0)
+        same_cycle_reuse == 0 || read_after_retire == 0 || three_bank_reads == 0 ||
+        lsu_in_order == 0 || mem_waits == 0)
       fail("traffic too thin to trust the result");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
