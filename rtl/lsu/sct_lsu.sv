@@ -16,7 +16,7 @@ module sct_lsu
     sct_perf_mem_if.lsu perf
 );
 
-  localparam int unsigned LIT_ENTRIES = 64;
+  localparam int unsigned LIT_ENTRIES = LOAD_ENTRIES;
   localparam int unsigned ASLOTS = 4;
   localparam int unsigned LIT_W = $clog2(LIT_ENTRIES);
   localparam int unsigned ASLOT_W = $clog2(ASLOTS);
@@ -32,8 +32,11 @@ module sct_lsu
   typedef enum logic [1:0] {
     Q_LINE   = 2'd0,
     Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue
-    Q_RETIRE = 2'd2   // every lane trapped
+    Q_RETIRE = 2'd2,  // every lane trapped
+    Q_BEHIND = 2'd3   // a local step refused behind an older instruction
   } q_kind_e;
+
+  typedef logic [MEM_SLOT_W-1:0] mem_slot_t;
 
   // LAUNCH GENERATIONS
   gen_t gen_q[NUM_WARPS];
@@ -122,8 +125,8 @@ module sct_lsu
   logic [LIT_W-1:0] c_lit_q;
   logic [ASLOT_W-1:0] c_slot_q;
 
-  logic [LIT_W-1:0] open_lit_q[NUM_WARPS];
-  logic [ASLOT_W-1:0] open_slot_q[NUM_WARPS];
+  logic [LIT_W-1:0] open_lit_q[NUM_WARPS][MEM_SLOTS];
+  logic [ASLOT_W-1:0] open_slot_q[NUM_WARPS][MEM_SLOTS];
 
   logic lit_free;
   logic [LIT_W-1:0] lit_idx;
@@ -157,6 +160,7 @@ module sct_lsu
   lane_mask_t       line_lanes;
   logic             store_hold;
   logic             store_mis;
+  logic             store_first_mis;  // a store whose misaligned lanes are still to be recorded
   logic             lt_free;
   dmem_tag_t        lt_idx;
   logic             smem_free;
@@ -164,12 +168,19 @@ module sct_lsu
   logic             fq_room;
   logic             fq_push;
   lsu_trap_t        c_trap;
+  logic             local_ok;
+  logic             q_accept_final;
+  mem_seq_t         next_q           [NUM_WARPS];  // oldest unaccepted number per warp
+  mem_seq_t         c_next;
 
   // The warp's store error mask takes a store's misaligned lanes only once the warp's older
-  // bursts have their responses, because it follows the responses of one store at a time.
+  // bursts have their responses, because it follows the responses of one store at a time. A
+  // store that is not its warp's oldest is refused before its lanes are recorded, so that an
+  // older store replayed later cannot take them.
   assign store_hold = (c_class_q == OP_GSTORE) && (c_mis_q != '0) && (c_rem_q != '0) &&
       store_busy[c_inst_q.warp];
-  assign store_mis = q_load && (c_class_q == OP_GSTORE) && (c_mis_q != '0) && (c_rem_q != '0);
+  assign store_first_mis = (c_class_q == OP_GSTORE) && (c_mis_q != '0);
+  assign store_mis = q_load && (q_load_kind == Q_LINE) && store_first_mis && (c_rem_q != '0);
 
   always_comb begin
     lead = '0;
@@ -190,13 +201,19 @@ module sct_lsu
     smem_start  = 1'b0;
     fq_push     = 1'b0;
     if (c_valid_q && !store_hold && q_free) begin
-      if (c_rem_q != '0) begin
+      if ((c_rem_q != '0) && store_first_mis && !local_ok) begin
+        q_load      = 1'b1;
+        q_load_kind = Q_BEHIND;
+      end else if (c_rem_q != '0) begin
         if ((c_class_q != OP_GLOAD) || lt_free) begin
           q_load     = 1'b1;
           move_lanes = line_lanes;
         end
       end else if (c_local_q) begin
-        if (c_class_q == OP_FENCE) begin
+        if (!local_ok) begin
+          q_load      = 1'b1;
+          q_load_kind = Q_BEHIND;
+        end else if (c_class_q == OP_FENCE) begin
           q_load      = fq_room;
           q_load_kind = Q_ACCEPT;
           fq_push     = fq_room;
@@ -247,37 +264,16 @@ module sct_lsu
     end
   end
 
-  // DROPPED REPLAY ENTRIES
-  op_class_e open_class_q[NUM_WARPS];
+  // OPEN INSTRUCTIONS
+  // Table entries of each unaccepted instruction by warp and number, found again by its
+  // replays and by a drop.
+  op_class_e open_class_q[NUM_WARPS][MEM_SLOTS];
+  logic [NUM_WARPS-1:0][MEM_SLOTS-1:0] drop_entry;  // refused entries the scheduler dropped
   logic [NUM_WARPS-1:0] drop_warp;
-  logic [LIT_ENTRIES-1:0] drop_lit;
-  logic [ASLOTS-1:0] drop_slot;
-  logic [NUM_WARPS-1:0] drop_store;
-
-  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_drop
-    for (genvar l = 0; l < WARPS_PER_PARTITION; l++) begin : g_warp
-      assign drop_warp[l*NUM_PARTITIONS+p] = evt[p].drop[l];
-    end
-  end
-
-  always_comb begin
-    drop_lit   = '0;
-    drop_slot  = '0;
-    drop_store = '0;
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (drop_warp[w]) begin
-        case (open_class_q[w])
-          OP_GLOAD:  drop_lit[open_lit_q[w]] = 1'b1;
-          OP_GATOM:  drop_slot[open_slot_q[w]] = 1'b1;
-          OP_GSTORE: drop_store[w] = 1'b1;
-          default:   ;
-        endcase
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
-    if (addr_take && !addr_inst_q.replay) open_class_q[addr_inst_q.warp] <= addr_class;
+    if (addr_take && !addr_inst_q.replay)
+      open_class_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] <= addr_class;
   end
 
   always_ff @(posedge clk_i) begin
@@ -288,11 +284,13 @@ module sct_lsu
       c_size_q  <= addr_size;
       c_data_q  <= addr_data_q;
       c_addr_q  <= (addr_class == OP_SHARED) ? addr_phys : addr_q;
-      c_lit_q   <= addr_inst_q.replay ? open_lit_q[addr_inst_q.warp] : lit_idx;
-      c_slot_q  <= addr_inst_q.replay ? open_slot_q[addr_inst_q.warp] : slot_idx;
+      c_lit_q   <= addr_inst_q.replay ?
+          open_lit_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] : lit_idx;
+      c_slot_q  <= addr_inst_q.replay ?
+          open_slot_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] : slot_idx;
     end
-    if (lit_alloc) open_lit_q[addr_inst_q.warp] <= lit_idx;
-    if (slot_alloc) open_slot_q[addr_inst_q.warp] <= slot_idx;
+    if (lit_alloc) open_lit_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] <= lit_idx;
+    if (slot_alloc) open_slot_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] <= slot_idx;
   end
 
   // FAILED LANES
@@ -368,14 +366,35 @@ module sct_lsu
   logic       [   ASLOT_W-1:0] q_slot_q;
   cause_e                      q_cause_q;
   logic                        q_retire_gnt;
+  logic                        local_q_req;
+  logic                        local_gnt;
   logic                        q_adv;
   logic                        q_line_req;
+  logic                        q_order_ok;
+  logic                        q_line_go;
+  logic                        q_behind;
+  logic                        q_take;
 
+  // ORDER AT THE LOCAL STEPS
+  // A local step is an acceptance, so it is taken only by the warp's oldest instruction. The
+  // acceptance of this cycle counts, so an instruction right behind another loses no cycle.
+  assign c_next = next_q[c_inst_q.warp] +
+      mem_seq_t'(q_accept_final && (q_inst_q.warp == c_inst_q.warp));
+  assign local_ok = (c_inst_q.seq == c_next);
+
+  // ORDER AT THE L1D
+  // Only the warp's oldest unaccepted instruction reaches the L1D. A later one is refused here,
+  // because an older refusal is known only once the L1D has decided it.
   assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
-  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? dmem.req_ready :
-      (q_kind_q == Q_ACCEPT) ? 1'b1 : q_retire_gnt);
-  assign q_ref = q_line_req && dmem.req_ready && dmem.req_refuse;
+  assign q_order_ok = (q_inst_q.seq == next_q[q_inst_q.warp]);
+  assign q_line_go = q_line_req && q_order_ok;
+  assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
+  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
+      (q_kind_q == Q_RETIRE) ? q_retire_gnt : 1'b1);
+  assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
+  assign q_take = q_line_go && dmem.req_ready && !dmem.req_refuse;
   assign q_acc = q_adv && !q_ref;
+  assign q_accept_final = q_acc && q_final_q;
   assign q_free = !q_valid_q || q_acc;
   assign q_valid_d = q_load || (q_valid_q && !q_adv);
 
@@ -403,7 +422,9 @@ module sct_lsu
       q_inst_q  <= c_inst_q;
       q_line_q  <= lead_line;
       // A retirement carries the failed lanes instead.
-      q_lanes_q <= (q_load_kind == Q_RETIRE) ? c_trap.mask : move_lanes;
+      // A retirement carries the failed lanes, a refused local step every lane.
+      q_lanes_q <= (q_load_kind == Q_RETIRE) ? c_trap.mask :
+          (q_load_kind == Q_BEHIND) ? c_inst_q.mask : move_lanes;
       q_cause_q <= c_trap.cause;
       q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
       q_wdata_q <= store_data;
@@ -416,7 +437,7 @@ module sct_lsu
     end
   end
 
-  assign dmem.req_valid = q_line_req;
+  assign dmem.req_valid = q_line_go;
   assign dmem.req_kind = q_dkind_q;
   assign dmem.req_warp = q_inst_q.warp;
   assign dmem.req_line = q_line_q;
@@ -440,21 +461,220 @@ module sct_lsu
   end
 
   // EVENTS
-  logic [7:0] wake_sum_q[NUM_WAIT_RES];
+  wait_res_e refuse_res;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int r = 0; r < NUM_WAIT_RES; r++) wake_sum_q[r] <= '0;
-    end else begin
-      for (int r = 0; r < NUM_WAIT_RES; r++)
-      wake_sum_q[r] <= wake_sum_q[r] + 8'(dmem.wake_count[r]);
+  assign refuse_res = q_behind ? WAIT_BEHIND : dmem.req_res;
+
+  // WAKE-UP
+  // Only the oldest instruction of a warp waits on an L1D resource, so there is one waiter per
+  // warp. Each cycle the oldest waiters on a resource are woken, as many as the L1D freed
+  // entries of it and the woken replays gave back, and a refusal of this cycle takes part as
+  // the youngest waiter. A waiter dropped in this cycle takes no wake.
+  localparam int unsigned RANK_W = $clog2(NUM_WARPS + 1);
+
+  logic                                  res_ref;
+  logic       [NUM_WARPS-1:0]            wait_q;
+  logic       [NUM_WARPS-1:0]            waiting;
+  logic       [   WAKE_W-1:0]            freed        [NUM_WAIT_RES];
+  logic       [   WAKE_W-1:0]            returned_q   [NUM_WAIT_RES];
+  wait_res_e                             wait_res_q   [NUM_WARPS];
+  logic       [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
+  logic       [NUM_WARPS-1:0]            woken;
+  logic                                  arrive_woken;
+  logic       [   RANK_W-1:0]            arrive_rank;
+  logic       [NUM_WARPS-1:0]            wake_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign res_ref = q_ref && !q_behind;
+
+  sct_sched_age #(
+      .SLOTS(NUM_WARPS)
+  ) u_wait_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .young_valid_i(res_ref),
+      .young_slot_i (q_inst_q.warp),
+      .request_i    ('0),
+      .grant_o      (wait_grant),
+      .older_o      (wait_older)
+  );
+
+  function automatic logic [WAKE_W-1:0] freed_of(input wait_res_e res,
+                                                 input logic [WAKE_W-1:0] count[NUM_WAIT_RES]);
+    return (32'(res) < NUM_WAIT_RES) ? count[res] : '0;
+  endfunction
+
+  assign waiting = wait_q & ~drop_warp;
+
+  always_comb begin
+    for (int r = 0; r < NUM_WAIT_RES; r++) freed[r] = dmem.wake_count[r] + returned_q[r];
+  end
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wait
+    logic [RANK_W-1:0] rank;
+
+    always_comb begin
+      rank = '0;
+      for (int v = 0; v < NUM_WARPS; v++) begin
+        rank = rank + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_q[w]) && wait_older[w][v]);
+      end
+    end
+
+    assign woken[w] = waiting[w] && (WAKE_W'(rank) < freed_of(wait_res_q[w], freed));
+  end
+
+  always_comb begin
+    arrive_rank = '0;
+    for (int v = 0; v < NUM_WARPS; v++) begin
+      arrive_rank = arrive_rank + RANK_W'(waiting[v] && (wait_res_q[v] == dmem.req_res));
     end
   end
 
-  // Guarded because the resource code has more values than there are resources.
-  logic [7:0] refuse_sum;
+  assign arrive_woken = WAKE_W'(arrive_rank) < freed_of(dmem.req_res, freed);
 
-  assign refuse_sum = (32'(dmem.req_res) < NUM_WAIT_RES) ? wake_sum_q[dmem.req_res] : '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      wake_q <= '0;
+    end else begin
+      wait_q <= wait_q & ~woken & ~drop_warp;
+      wake_q <= woken;
+      if (res_ref) begin
+        wait_q[q_inst_q.warp] <= !arrive_woken;
+        wake_q[q_inst_q.warp] <= arrive_woken;
+      end
+      if (warp_ctl.init_valid) begin
+        wait_q[warp_ctl.init_warp] <= 1'b0;
+        wake_q[warp_ctl.init_warp] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_ref) wait_res_q[q_inst_q.warp] <= dmem.req_res;
+  end
+
+  // WAKES GIVEN BACK
+  // A woken replay that is dropped, or whose request is decided without taking an entry of the
+  // resource it was woken for, gives its wake back to the next waiter. Without this an abort,
+  // or a refusal for another reason, would leave the other waiters with no free to wake them.
+  logic     [NUM_WARPS-1:0] woke_q;
+  wait_res_e                woke_res_q   [NUM_WARPS];
+  mem_seq_t                 woke_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] woke_set;
+  logic     [NUM_WARPS-1:0] woke_end;
+  logic     [NUM_WARPS-1:0] give_back;
+  logic                     req_took;
+
+  always_comb begin
+    case (woke_res_q[q_inst_q.warp])
+      WAIT_MSHR:   req_took = !dmem.req_refuse && dmem.req_alloc;
+      WAIT_WTRACK: req_took = !dmem.req_refuse && (q_dkind_q == DMEM_STORE);
+      default:     req_took = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      logic decided;
+      decided = q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
+          (q_inst_q.seq == woke_seq_q[w]);
+      woke_set[w]  = woken[w] && !drop_warp[w];
+      woke_end[w]  = woke_q[w] && (decided || drop_entry[w][mem_slot_of(woke_seq_q[w])]);
+      give_back[w] = woke_end[w] && !(decided && req_took);
+    end
+    if (res_ref && arrive_woken) woke_set[q_inst_q.warp] = 1'b1;
+    if (warp_ctl.init_valid) begin
+      woke_set[warp_ctl.init_warp]  = 1'b0;
+      woke_end[warp_ctl.init_warp]  = woke_q[warp_ctl.init_warp];
+      give_back[warp_ctl.init_warp] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      woke_q <= '0;
+      for (int r = 0; r < NUM_WAIT_RES; r++) returned_q[r] <= '0;
+    end else begin
+      woke_q <= (woke_q & ~woke_end) | woke_set;
+      for (int r = 0; r < NUM_WAIT_RES; r++) begin
+        logic [WAKE_W-1:0] count;
+        count = '0;
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          count = count + WAKE_W'(give_back[w] && (woke_res_q[w] == wait_res_e'(r)));
+        end
+        returned_q[r] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (woke_set[w]) begin
+        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? dmem.req_res :
+            wait_res_q[w];
+        woke_seq_q[w] <= next_q[w];
+      end
+    end
+  end
+
+  // HELD ALLOCATIONS
+  // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
+  // miss cannot take the entry that woke it. The L1D counts the entries freed in the previous
+  // cycle as held too, because they are handed out only now.
+  logic     [NUM_WARPS-1:0] hold_q;
+  mem_seq_t                 hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] hold_set;
+  logic     [NUM_WARPS-1:0] hold_end;
+  logic     [ HELD_W-1:0]   held_count_q;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      hold_set[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
+      hold_end[w] = hold_q[w] && (drop_warp[w] ||
+          (q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
+           (q_inst_q.seq == hold_seq_q[w])));
+    end
+    if (res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR)) hold_set[q_inst_q.warp] = 1'b1;
+    if (warp_ctl.init_valid) begin
+      hold_set[warp_ctl.init_warp] = 1'b0;
+      hold_end[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q       <= '0;
+      held_count_q <= '0;
+    end else begin
+      hold_q       <= (hold_q & ~hold_end) | hold_set;
+      held_count_q <= held_count_q + HELD_W'($countones(hold_set)) -
+          HELD_W'($countones(hold_end));
+    end
+  end
+
+  // A waiter's number is that of its warp's oldest instruction.
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (hold_set[w]) hold_seq_q[w] <= next_q[w];
+    end
+  end
+
+  assign dmem.req_held   = hold_q[q_inst_q.warp] && (q_inst_q.seq == hold_seq_q[q_inst_q.warp]);
+  // An allocation given back stays reserved until the next waiter holds it.
+  assign dmem.held_count = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
+
+  // OLDEST UNACCEPTED NUMBER
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NUM_WARPS; w++) next_q[w] <= '0;
+    end else begin
+      if (q_accept_final) next_q[q_inst_q.warp] <= next_q[q_inst_q.warp] + 1'b1;
+      if (warp_ctl.init_valid) next_q[warp_ctl.init_warp] <= '0;
+    end
+  end
 
   // Acceptance is sent in the cycle the L1D takes the last line, so the warp's next memory
   // instruction can issue a cycle earlier. The scheduler only registers it.
@@ -462,7 +682,7 @@ module sct_lsu
     logic mine;
 
     assign mine = (q_inst_q.part == PART_W'(p));
-    assign evt[p].accept_valid = mine && q_acc && q_final_q;
+    assign evt[p].accept_valid = mine && q_accept_final;
     assign evt[p].accept_warp = q_inst_q.lwarp;
 
     always_ff @(posedge clk_i) begin
@@ -474,12 +694,14 @@ module sct_lsu
       if (mine && q_ref) begin
         evt[p].refuse_warp <= q_inst_q.lwarp;
         evt[p].refuse_mask <= q_lanes_q | (q_final_q ? '0 : c_rem_q);
-        evt[p].refuse_res  <= dmem.req_res;
-        evt[p].refuse_seq  <= refuse_sum;
+        evt[p].refuse_res    <= refuse_res;
+        evt[p].refuse_seq    <= q_inst_q.seq;
       end
     end
 
-    assign evt[p].wake_count = dmem.wake_count;
+    for (genvar l = 0; l < WARPS_PER_PARTITION; l++) begin : g_wake
+      assign evt[p].wake[l] = wake_q[l*NUM_PARTITIONS+p];
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -487,7 +709,86 @@ module sct_lsu
       perf.replay <= '0;
     end else begin
       for (int r = 0; r < NUM_WAIT_RES; r++) begin
-        perf.replay[r] <= q_ref && (dmem.req_res == wait_res_e'(r));
+        perf.replay[r] <= q_ref && (refuse_res == wait_res_e'(r));
+      end
+    end
+  end
+
+  // DROPPED INSTRUCTIONS
+  // The scheduler names each dropped entry by warp and number, and the tables of the number
+  // give its load entry, atomic slot or store. A local step refused behind recorded nothing, so
+  // a dropped one is retired here through the local port.
+  logic          [MEM_SLOTS-1:0] recheck_q   [NUM_WARPS];  // refused at a local step
+  logic          [MEM_SLOTS-1:0] drop_pend_q [NUM_WARPS];
+  reg_t                          drop_rd_q   [NUM_WARPS] [MEM_SLOTS];
+  logic          [MEM_SLOTS-1:0] drop_we_q   [NUM_WARPS];
+  retire_class_e                 drop_class_q[NUM_WARPS] [MEM_SLOTS];
+  logic          [LIT_ENTRIES-1:0] drop_lit;
+  logic          [ASLOTS-1:0]    drop_slot;
+  logic          [ MEM_SLOT_W:0] drop_store  [NUM_WARPS];
+  logic                          drop_local_valid;
+  warp_id_t                      drop_local_warp;
+  mem_slot_t                     drop_local_slot;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_drop
+    for (genvar l = 0; l < WARPS_PER_PARTITION; l++) begin : g_warp
+      assign drop_entry[l*NUM_PARTITIONS+p] = evt[p].drop[l];
+      assign drop_warp[l*NUM_PARTITIONS+p]  = |evt[p].drop[l];
+    end
+  end
+
+  always_comb begin
+    drop_lit  = '0;
+    drop_slot = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      drop_store[w] = '0;
+      for (int m = 0; m < MEM_SLOTS; m++) begin
+        if (drop_entry[w][m] && !recheck_q[w][m]) begin
+          case (open_class_q[w][m])
+            OP_GLOAD:  drop_lit[open_lit_q[w][m]] = 1'b1;
+            OP_GATOM:  drop_slot[open_slot_q[w][m]] = 1'b1;
+            OP_GSTORE: drop_store[w] = drop_store[w] + 1'b1;
+            default:   ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NUM_WARPS; w++) drop_pend_q[w] <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        drop_pend_q[w] <= drop_pend_q[w] | (drop_entry[w] & recheck_q[w]);
+      end
+      if (drop_local_valid && !local_q_req && local_gnt)
+        drop_pend_q[drop_local_warp][drop_local_slot] <= 1'b0;
+      if (warp_ctl.init_valid) drop_pend_q[warp_ctl.init_warp] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (q_ref) begin
+      recheck_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= (q_kind_q == Q_BEHIND);
+      drop_rd_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= q_inst_q.rd;
+      drop_we_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <=
+          q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
+      drop_class_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= mem_class(q_inst_q.mem.kind);
+    end
+  end
+
+  always_comb begin
+    drop_local_valid = 1'b0;
+    drop_local_warp  = '0;
+    drop_local_slot  = '0;
+    for (int w = NUM_WARPS - 1; w >= 0; w--) begin
+      for (int m = MEM_SLOTS - 1; m >= 0; m--) begin
+        if (drop_pend_q[w][m]) begin
+          drop_local_valid = 1'b1;
+          drop_local_warp  = warp_id_t'(w);
+          drop_local_slot  = mem_slot_t'(m);
+        end
       end
     end
   end
@@ -503,7 +804,10 @@ module sct_lsu
   logic       [NUM_PARTITIONS-1:0] chk_wb_last;
   logic                            chk_line_split;
   logic                            chk_mis_trap;
+  logic                            chk_recheck;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign chk_recheck = recheck_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)];
 
   assign chk_line_split = q_load && !q_final && (q_load_kind == Q_LINE) &&
       ((c_class_q == OP_GLOAD) || (c_class_q == OP_GSTORE));
@@ -538,7 +842,7 @@ module sct_lsu
       .lt_take_i     (q_load && (c_class_q == OP_GLOAD) && (c_rem_q != '0)),
       .lt_lit_i      (c_lit_q),
       .lt_lanes_i    (move_lanes),
-      .line_done_i   (q_line_req && dmem.req_ready && (q_dkind_q == DMEM_LOAD)),
+      .line_done_i   (q_line_req && (!q_order_ok || dmem.req_ready) && (q_dkind_q == DMEM_LOAD)),
       .line_refused_i(q_ref),
       .line_tag_i    (q_tag_q),
       .line_lit_i    (q_lit_q),
@@ -564,7 +868,7 @@ module sct_lsu
       .alloc_mis_i(addr_mis),
       .slot_free_o(slot_free),
       .slot_idx_o(slot_idx),
-      .lane_done_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_ATOMIC)),
+      .lane_done_i(q_take && (q_dkind_q == DMEM_ATOMIC)),
       .lane_slot_i(q_slot_q),
       .lane_i(q_lane_q),
       .lane_final_i(q_final_q),
@@ -601,21 +905,35 @@ module sct_lsu
       .wb_gnt_i  (smem_wb_gnt)
   );
 
-  // Q_RETIRE writeback of an instruction whose lanes all trapped
-  lsu_wb_t   retire_wb;
-  lsu_trap_t retire_trap;
+  // Q_RETIRE writeback of an instruction whose lanes all trapped, or a dropped local step
+  lsu_wb_t         retire_wb;
+  lsu_trap_t       retire_trap;
+  logic [PART_W-1:0] retire_part;
+
+  assign local_q_req = q_valid_q && (q_kind_q == Q_RETIRE);
+  assign q_retire_gnt = local_q_req && local_gnt;
 
   always_comb begin
     retire_wb         = '0;
-    retire_wb.warp    = q_inst_q.lwarp;
-    retire_wb.rd      = q_inst_q.rd;
-    retire_wb.rd_we   = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
     retire_wb.last    = 1'b1;
-    retire_wb.rclass  = mem_class(q_inst_q.mem.kind);
-    retire_trap.warp  = q_inst_q.warp;
-    retire_trap.mask  = q_lanes_q;
-    retire_trap.pc    = q_inst_q.pc;
-    retire_trap.cause = q_cause_q;
+    retire_trap       = '0;
+    if (local_q_req) begin
+      retire_part       = q_inst_q.part;
+      retire_wb.warp    = q_inst_q.lwarp;
+      retire_wb.rd      = q_inst_q.rd;
+      retire_wb.rd_we   = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
+      retire_wb.rclass  = mem_class(q_inst_q.mem.kind);
+      retire_trap.warp  = q_inst_q.warp;
+      retire_trap.mask  = q_lanes_q;
+      retire_trap.pc    = q_inst_q.pc;
+      retire_trap.cause = q_cause_q;
+    end else begin
+      retire_part       = part_of(drop_local_warp);
+      retire_wb.warp    = local_of(drop_local_warp);
+      retire_wb.rd      = drop_rd_q[drop_local_warp][drop_local_slot];
+      retire_wb.rd_we   = drop_we_q[drop_local_warp][drop_local_slot];
+      retire_wb.rclass  = drop_class_q[drop_local_warp][drop_local_slot];
+    end
   end
 
   sct_lsu_retire #(
@@ -626,7 +944,7 @@ module sct_lsu
       .gen_i(gen_q),
       .init_valid_i(warp_ctl.init_valid),
       .init_warp_i(warp_ctl.init_warp),
-      .store_take_i(q_line_req && dmem.req_ready && !dmem.req_refuse && (q_dkind_q == DMEM_STORE)),
+      .store_take_i(q_take && (q_dkind_q == DMEM_STORE)),
       .store_take_warp_i(q_inst_q.warp),
       .drop_store_i(drop_store),
       .store_mis_i(store_mis),
@@ -656,11 +974,11 @@ module sct_lsu
       .smem_wb_i(smem_wb),
       .smem_trap_i(smem_trap_q),
       .smem_gnt_o(smem_wb_gnt),
-      .local_valid_i(q_valid_q && (q_kind_q == Q_RETIRE)),
-      .local_part_i(q_inst_q.part),
+      .local_valid_i(local_q_req || drop_local_valid),
+      .local_part_i(retire_part),
       .local_wb_i(retire_wb),
       .local_trap_i(retire_trap),
-      .local_gnt_o(q_retire_gnt),
+      .local_gnt_o(local_gnt),
       .dmem(dmem),
       .wb(wb),
       .trap(trap)

@@ -53,6 +53,7 @@ module sct_lsu_addr
       port_inst[p].pc     = pipe[p].pc;
       port_inst[p].mask   = pipe[p].mask;
       port_inst[p].replay = pipe[p].replay;
+      port_inst[p].seq    = pipe[p].seq;
     end
 
     assign port_a[p] = pipe[p].a;

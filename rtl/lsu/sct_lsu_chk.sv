@@ -4,7 +4,7 @@ module sct_lsu_chk
   import sct_pkg::*;
   import sct_mem_pkg::*;
 #(
-    parameter int unsigned LIT_ENTRIES = 64
+    parameter int unsigned LIT_ENTRIES = LOAD_ENTRIES
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -64,12 +64,62 @@ module sct_lsu_chk
     input logic       [4:0] smem_bank  [WARP_SIZE],
 
     // SHARED ROUNDS
-    input lane_mask_t smem_pend
+    input lane_mask_t smem_pend,
+
+    // MEMORY ORDER
+    input logic     init_valid,
+    input warp_id_t init_warp,
+    input logic     req_taken,     // the L1D accepts the request
+    input warp_id_t req_warp,
+    input mem_seq_t req_seq,
+    input logic     accept_valid,  // every lane of an instruction is accepted
+    input warp_id_t accept_warp,
+    input mem_seq_t accept_seq,
+    input logic     local_valid,   // hand-over to shared memory or the fence queue
+    input warp_id_t local_warp,
+    input mem_seq_t local_seq
 );
 
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  // MEMORY ORDER
+  // Numbers start at zero at launch and every acceptance takes the next, so the count of a
+  // warp's acceptances is its oldest unaccepted number. A dropped instruction ends the count,
+  // because nothing younger of its warp is accepted after it.
+  mem_seq_t accepted_q[NUM_WARPS];
+  mem_seq_t local_oldest;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NUM_WARPS; w++) accepted_q[w] <= '0;
+    end else begin
+      if (accept_valid) accepted_q[accept_warp] <= accepted_q[accept_warp] + 1'b1;
+      if (init_valid) accepted_q[init_warp] <= '0;
+    end
+  end
+
+  assign local_oldest = accepted_q[local_warp] +
+      mem_seq_t'(accept_valid && (accept_warp == local_warp));
+
+  a_accept_in_order :
+  assert property (accept_valid |-> accept_seq == accepted_q[accept_warp])
+  else
+    $error("warp %0d accepted number %0d while %0d is the oldest", accept_warp, accept_seq,
+           accepted_q[accept_warp]);
+
+  a_request_oldest :
+  assert property (req_taken |-> req_seq == accepted_q[req_warp])
+  else
+    $error("warp %0d request of number %0d taken while %0d is unaccepted", req_warp, req_seq,
+           accepted_q[req_warp]);
+
+  a_local_oldest :
+  assert property (local_valid |-> local_seq == local_oldest)
+  else
+    $error("warp %0d hand-over of number %0d while %0d is unaccepted", local_warp, local_seq,
+           local_oldest);
 
   // REQUEST HELD UNTIL TAKEN
   a_req_stable :
@@ -85,7 +135,8 @@ module sct_lsu_chk
   a_req_lanes :
   assert property (req_valid |-> req_lanes != '0);
 
-  // A replay carries only lanes that passed the address checks at the first pass.
+  // A replay carries only lanes that passed the address checks at the first pass, unless it
+  // was refused at a local step before anything of it was recorded.
   a_replay_no_fault :
   assert property (addr_valid && addr_replay |-> (addr_mis == '0) && (addr_range == '0));
 
@@ -261,7 +312,7 @@ bind sct_lsu sct_lsu_chk u_chk (
     .lit_final    (u_load.r1_adv && u_load.r1_final),
     .lit_final_idx(u_load.r1_lit_q),
     .addr_valid   (addr_valid_q),
-    .addr_replay  (addr_inst_q.replay),
+    .addr_replay  (addr_inst_q.replay && !chk_recheck),
     .addr_mis     (addr_mis),
     .addr_range   (addr_range),
     .smem_done    (smem_wb_valid && smem_wb_gnt),
@@ -276,5 +327,16 @@ bind sct_lsu sct_lsu_chk u_chk (
     .smem_atomic  (u_smem.is_atomic),
     .smem_served  (u_smem.served),
     .smem_bank    (u_smem.bank_q),
-    .smem_pend    (u_smem.pend_q)
+    .smem_pend    (u_smem.pend_q),
+    .init_valid   (warp_ctl.init_valid),
+    .init_warp    (warp_ctl.init_warp),
+    .req_taken    (q_take),
+    .req_warp     (q_inst_q.warp),
+    .req_seq      (q_inst_q.seq),
+    .accept_valid (q_accept_final),
+    .accept_warp  (q_inst_q.warp),
+    .accept_seq   (q_inst_q.seq),
+    .local_valid  (smem_start || fq_push),
+    .local_warp   (c_inst_q.warp),
+    .local_seq    (c_inst_q.seq)
 );

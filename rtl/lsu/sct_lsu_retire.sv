@@ -17,7 +17,7 @@ module sct_lsu_retire
     // STORES
     input  logic                       store_take_i,       // a store line is accepted by the L1D
     input  warp_id_t                   store_take_warp_i,
-    input  logic       [NUM_WARPS-1:0] drop_store_i,
+    input  logic       [ MEM_SLOT_W:0] drop_store_i       [NUM_WARPS],  // refused stores dropped
     input  logic                       store_mis_i,        // misaligned lanes of a store
     input  warp_id_t                   store_mis_warp_i,
     input  lane_mask_t                 store_mis_lanes_i,
@@ -172,7 +172,7 @@ module sct_lsu_retire
   localparam int unsigned BURST_W = 6;
 
   logic      [  BURST_W-1:0] store_bursts_q[NUM_WARPS];
-  logic      [NUM_WARPS-1:0] drop_pend_q;
+  logic      [ MEM_SLOT_W:0] drop_pend_q   [NUM_WARPS];  // dropped stores still to retire
   word_t                     store_pc_q    [NUM_WARPS];
   logic      [NUM_WARPS-1:0] drop_ready;
   warp_id_t                  drop_warp;
@@ -187,7 +187,7 @@ module sct_lsu_retire
   always_comb begin
     drop_warp = '0;
     for (int w = 0; w < NUM_WARPS; w++) begin
-      drop_ready[w] = drop_pend_q[w] && (store_bursts_q[w] == '0);
+      drop_ready[w] = (drop_pend_q[w] != '0) && (store_bursts_q[w] == '0);
     end
     for (int w = NUM_WARPS - 1; w >= 0; w--) begin
       if (drop_ready[w]) drop_warp = warp_id_t'(w);
@@ -210,20 +210,22 @@ module sct_lsu_retire
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      drop_pend_q <= '0;
-      for (int w = 0; w < NUM_WARPS; w++) store_bursts_q[w] <= '0;
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        store_bursts_q[w] <= '0;
+        drop_pend_q[w]    <= '0;
+      end
     end else begin
       for (int w = 0; w < NUM_WARPS; w++) begin
         store_bursts_q[w] <= store_bursts_q[w] +
             BURST_W'(store_take_i && (store_take_warp_i == warp_id_t'(w))) -
             BURST_W'(st_take && (dmem.st_warp == warp_id_t'(w)));
-        if (drop_store_i[w]) drop_pend_q[w] <= 1'b1;
+        drop_pend_q[w] <= drop_pend_q[w] + drop_store_i[w] -
+            (MEM_SLOT_W + 1)'(drop_wb_valid && drop_gnt && (drop_warp == warp_id_t'(w)));
         if (init_valid_i && (init_warp_i == warp_id_t'(w))) begin
           store_bursts_q[w] <= '0;
-          drop_pend_q[w]    <= 1'b0;
+          drop_pend_q[w]    <= '0;
         end
       end
-      if (drop_wb_valid && drop_gnt) drop_pend_q[drop_warp] <= 1'b0;
     end
   end
 

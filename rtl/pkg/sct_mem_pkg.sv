@@ -13,6 +13,12 @@ package sct_mem_pkg;
   localparam int unsigned DMEM_TAG_W = 6;  // load line tag or atomic gather slot
   localparam int unsigned GEN_W = 2;  // launch generation of a warp slot
   localparam int unsigned WAKE_W = 6;
+  localparam int unsigned HELD_W = $clog2(2 * NUM_WARPS + 1);  // holds and returned frees
+
+  // A load keeps its load table entry while it is refused. With an entry for every memory
+  // instruction that can be unaccepted, a full table always holds an accepted load, which
+  // drains, so a load waiting for an entry cannot hold up the replays behind it for ever.
+  localparam int unsigned LOAD_ENTRIES = (MEM_SLOTS * NUM_WARPS > 64) ? MEM_SLOTS * NUM_WARPS : 64;
 
   typedef logic [LINE_W-1:0] line_addr_t;
   typedef logic [DMEM_TAG_W-1:0] dmem_tag_t;
@@ -36,6 +42,7 @@ package sct_mem_pkg;
     word_t             pc;
     lane_mask_t        mask;
     logic              replay;
+    mem_seq_t          seq;
   } lsu_inst_t;
 
   // One writeback towards a partition's collector.
