@@ -10,10 +10,15 @@ interface sct_perf_mem_if;
   logic                    dcache_hit;  // l1d, per load line request
   logic                    dcache_miss;
   logic                    atomic;  // l1d, per request on the atomic port
+  logic                    mshr_full;  // l1d, every MSHR busy
+  logic                    miss_queued;  // l1d, a miss waits in the miss queue
 
   modport lsu(output replay);
   modport fetch(output icache_hit, icache_miss);
-  modport l1d(output dcache_hit, dcache_miss, atomic);
-  modport regs(input replay, icache_hit, icache_miss, dcache_hit, dcache_miss, atomic);
+  modport l1d(output dcache_hit, dcache_miss, atomic, mshr_full, miss_queued);
+  modport regs(
+      input replay, icache_hit, icache_miss, dcache_hit, dcache_miss, atomic, mshr_full,
+            miss_queued
+  );
 
 endinterface

@@ -81,7 +81,6 @@ module sct_l1d
   logic       [LINE_BITS-1:0] ans_data;
   logic       [    BEATS-1:0] ans_err;
   logic                       prt_freed;
-  logic                       mq_popped;
   logic                       mshr_freed;
   logic                       wt_alloc;
   logic                       wt_full;
@@ -92,6 +91,14 @@ module sct_l1d
   logic                       aq_freed;
   logic                       aq_sent;
 
+  // Allocations held for woken replays, and those freed in the previous cycle, which the LSU
+  // hands to waiters in this one.
+  logic              prt_full;
+  logic              miss_merge;
+  logic [HELD_W:0]   reserved;
+
+  assign reserved = (HELD_W + 1)'(dmem.held_count) + (HELD_W + 1)'(dmem.wake_count[WAIT_MSHR]);
+
   sct_l1d_miss u_miss (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -99,6 +106,9 @@ module sct_l1d
       .req_line_i         (dmem.req_line),
       .line_busy_o        (miss_line_busy),
       .miss_ok_o          (miss_ok),
+      .held_i             (dmem.req_held),
+      .merge_o            (miss_merge),
+      .reserved_i         (reserved),
       .miss_i             (miss_take),
       .miss_tag_i         (dmem.req_tag),
       .hold_line_o        (hold_line),
@@ -120,7 +130,7 @@ module sct_l1d
       .ans_data_o         (ans_data),
       .ans_err_o          (ans_err),
       .prt_freed_o        (prt_freed),
-      .mq_popped_o        (mq_popped),
+      .prt_full_o         (prt_full),
       .mshr_freed_o       (mshr_freed),
       .refill             (refill),
       .axi                (axi)
@@ -337,6 +347,7 @@ module sct_l1d
   end
 
   assign req_take = dmem.req_valid && dmem.req_ready && !dmem.req_refuse;
+  assign dmem.req_alloc = miss_take && !miss_merge;
   assign evict = wt_alloc || aq_alloc;
 
   // FENCE
@@ -434,7 +445,9 @@ module sct_l1d
     if (!rst_ni) begin
       for (int r = 0; r < NUM_WAIT_RES; r++) dmem.wake_count[r] <= '0;
     end else begin
-      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(prt_freed) + WAKE_W'(mq_popped);
+      // An MSHR that frees gives one allocation back. Entries of a full pending-request table
+      // wake waiters as well, or a waiter refused for the table alone could wait forever.
+      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(mshr_freed) + WAKE_W'(prt_full && prt_freed);
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
       dmem.wake_count[WAIT_ORDER]  <= mshr_freed ? WAKE_W'(NUM_WARPS) : '0;
@@ -447,5 +460,7 @@ module sct_l1d
   assign perf.dcache_hit = is_load && req_take && hit;
   assign perf.dcache_miss = is_load && req_take && !hit;
   assign perf.atomic = aq_sent;
+  assign perf.mshr_full = &u_miss.mshr_busy;
+  assign perf.miss_queued = !u_miss.mq_empty;
 
 endmodule

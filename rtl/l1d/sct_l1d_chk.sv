@@ -58,6 +58,10 @@ module sct_l1d_chk
     input logic                     miss_take,
     input logic                     prt_full,
     input logic                     mq_full,
+    input logic                     req_held,
+    input logic                     fresh_alloc,     // a load miss takes an MSHR or queue slot
+    input int unsigned              alloc_units,     // free MSHRs while the queue is empty, free slots
+    input int unsigned              alloc_reserved,  // held or just freed for woken replays
     input logic                     mshr_merge,
     input logic [        MSHRS-1:0] mshr_stale,
     input logic [        MSHRS-1:0] hold_stale,
@@ -112,6 +116,12 @@ module sct_l1d_chk
   assert property (mshr_alloc && mshr_free |-> mshr_alloc_idx != mshr_free_idx);
   a_prt_room :
   assert property (miss_take |-> !prt_full);
+
+  // HELD ALLOCATIONS
+  // A miss without a hold may take an allocation only beyond those kept for woken replays.
+  a_hold_for_its_replay :
+  assert property (fresh_alloc && !req_held |-> alloc_units > alloc_reserved)
+  else $error("a fresh miss took an allocation held for a woken replay");
 
   // TRACKER AND QUEUE
   a_wt_room :
@@ -276,7 +286,11 @@ bind sct_l1d sct_l1d_chk u_chk (
     .mshr_free_idx (u_miss.fe_mshr_q),
     .miss_take     (miss_take),
     .prt_full      (u_miss.prt_full),
-    .mq_full       (u_miss.mq_full),
+    .mq_full       (32'(u_miss.mq_count_q) == u_miss.MQ_ENTRIES),
+    .req_held      (dmem.req_held),
+    .fresh_alloc   (miss_take && !u_miss.new_merge),
+    .alloc_units   (32'(u_miss.units)),
+    .alloc_reserved(32'(reserved)),
     .mshr_merge    (u_miss.new_merge),
     .mshr_stale    (u_miss.stale_q),
     .hold_stale    (u_miss.hold_stale_q),

@@ -6,7 +6,7 @@ module sct_l1d_miss
 #(
     parameter int unsigned MSHRS = NUM_MSHR,
     parameter int unsigned PRT_ENTRIES = 64,
-    parameter int unsigned MQ_ENTRIES = 8
+    parameter int unsigned MQ_ENTRIES = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +16,9 @@ module sct_l1d_miss
     input  line_addr_t req_line_i,
     output logic       line_busy_o,  // an MSHR or a queued miss holds the line
     output logic       miss_ok_o,    // a load miss to the line can be taken
+    input  logic       held_i,       // the request may take an allocation held for it
+    output logic       merge_o,      // a miss to the line would merge into an MSHR
+    input  logic [HELD_W:0] reserved_i,  // allocations held or freed in the previous cycle
 
     // LOAD MISS TAKEN
     input logic      miss_i,
@@ -49,7 +52,7 @@ module sct_l1d_miss
 
     // FREES
     output logic prt_freed_o,
-    output logic mq_popped_o,
+    output logic prt_full_o,
     output logic mshr_freed_o,
 
     sct_refill_if.l1d refill,
@@ -162,7 +165,6 @@ module sct_l1d_miss
   end
 
   logic mq_empty;
-  logic mq_full;
   logic mq_pop;
   logic new_alloc;
   logic new_merge;
@@ -173,13 +175,29 @@ module sct_l1d_miss
   mshr_idx_t alloc_stale_idx;
 
   assign mq_empty = (mq_count_q == '0);
-  assign mq_full = (mq_count_q == (MQ_W + 1)'(MQ_ENTRIES));
   assign line_busy_o = (|mshr_match) || mq_match;
+
+  // ALLOCATION UNITS
+  // A new miss takes a free MSHR while the queue is empty and a queue slot otherwise. Held and
+  // just freed units are kept for woken replays, so a fresh miss needs one beyond them.
+  logic [MSHR_W:0] free_count;
+  logic [MSHR_W+1:0] units;
+  logic unit_room;
+
+  always_comb begin
+    free_count = '0;
+    for (int m = 0; m < MSHRS; m++) free_count = free_count + (MSHR_W + 1)'(!mshr_busy[m]);
+  end
+
+  assign units = (MSHR_W + 2)'(MQ_ENTRIES) - (MSHR_W + 2)'(mq_count_q) +
+      (mq_empty ? (MSHR_W + 2)'(free_count) : '0);
+  assign unit_room = held_i ? (units != '0) : (32'(units) > 32'(reserved_i));
 
   // The queue head takes the first free MSHR, so a new miss queues behind it.
   assign mq_pop = !mq_empty && any_free;
-  assign miss_ok_o = !prt_full && ((|mshr_merge) || (!mq_match && ((mq_empty && any_free) ||
-      !mq_full)));
+  assign miss_ok_o = !prt_full && ((|mshr_merge) || (!mq_match && unit_room));
+  assign prt_full_o = prt_full;
+  assign merge_o = |mshr_merge;
   assign new_merge = miss_i && (|mshr_merge);
   assign new_alloc = miss_i && !(|mshr_merge) && mq_empty && any_free;
   assign new_queue = miss_i && !(|mshr_merge) && !new_alloc;
@@ -189,7 +207,6 @@ module sct_l1d_miss
   assign alloc_hold_stale = mq_pop ? (mq_hold_q[mq_head_q] && stale_nodata[mq_pred_q[mq_head_q]]) :
       stale_hit;
   assign alloc_stale_idx = mq_pop ? mq_pred_q[mq_head_q] : stale_idx;
-  assign mq_popped_o = mq_pop;
 
   // READ ADDRESS
   logic      [MSHRS-1:0] ar_cand;

@@ -210,8 +210,17 @@ module tb_l1d;
     logic [4:0]            word;
     logic [4:0]            lane;
     word_t                 adata;
+    bit                    held;  // a replay woken by a freed allocation
   } req_t;
 
+  // Load misses refused for an allocation wait for the L1D's wake count, oldest first, and
+  // retry holding the allocation that woke them, as the LSU does.
+  req_t  mshr_wait_q[$];
+  int    held_tb;
+  int    given_back;  // woken replays decided without an allocation, woken again next cycle
+  int    given_back_q;
+  int    held_refused;
+  int    held_taken;
   req_t  retry_q[$];
   int    retry_time_q[$];
   bit    req_active;
@@ -240,6 +249,7 @@ module tb_l1d;
     dmem.req_word  <= r.word;
     dmem.req_lane  <= r.lane;
     dmem.req_adata <= r.adata;
+    dmem.req_held  <= r.held;
   endtask
 
   function automatic int pick_line();
@@ -358,6 +368,10 @@ module tb_l1d;
     port_time_q.delete();
     retry_q.delete();
     retry_time_q.delete();
+    mshr_wait_q.delete();
+    held_tb = 0;
+    given_back = 0;
+    given_back_q = 0;
     req_active = 1'b0;
     fence_busy = 1'b0;
   endtask
@@ -380,6 +394,12 @@ module tb_l1d;
     cycle <= cycle + 1;
     if (!rst_n) begin
       dmem.req_valid   <= 1'b0;
+      dmem.req_held    <= 1'b0;
+      dmem.held_count  <= '0;
+      held_tb = 0;
+      given_back = 0;
+      given_back_q = 0;
+      mshr_wait_q.delete();
       dmem.fence_valid <= 1'b0;
       dmem.ld_ready    <= 1'b0;
       dmem.st_ready    <= 1'b0;
@@ -519,12 +539,24 @@ module tb_l1d;
 
       // REQUEST HANDSHAKE
       if (dmem.req_valid && dmem.req_ready) begin
+        if (req_cur.held) begin
+          held_tb--;
+          if (dmem.req_refuse || !dmem.req_alloc) given_back++;
+        end
         if (dmem.req_refuse) begin
           refusals[dmem.req_res]++;
           if (req_cur.kind == DMEM_LOAD) tag_busy[req_cur.tag] = 1'b0;
-          retry_q.push_back(req_cur);
-          retry_time_q.push_back(cycle + $urandom_range(3, 40));
+          if (req_cur.held && (dmem.req_res == WAIT_MSHR)) held_refused++;
+          if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
+            req_cur.held = 1'b0;
+            mshr_wait_q.push_back(req_cur);
+          end else begin
+            req_cur.held = 1'b0;
+            retry_q.push_back(req_cur);
+            retry_time_q.push_back(cycle + $urandom_range(3, 40));
+          end
         end else begin
+          if (req_cur.held) held_taken++;
           case (req_cur.kind)
             DMEM_LOAD: begin
               tag_line[req_cur.tag] = req_cur.line;
@@ -597,8 +629,13 @@ module tb_l1d;
           int t;
 
           t = free_tag();
-          if (t < 0) have = 1'b0;
-          else begin
+          if (t < 0) begin
+            have = 1'b0;
+            if (r.held) begin
+              retry_q.push_front(r);
+              retry_time_q.push_front(cycle);
+            end
+          end else begin
             r.tag = dmem_tag_t'(t);
             tag_busy[t] = 1'b1;
           end
@@ -609,6 +646,25 @@ module tb_l1d;
           drive_request(r);
         end
       end
+      // WAKE-UPS OF MISS WAITERS
+      begin
+        int frees;
+
+        frees = int'(dmem.wake_count[WAIT_MSHR]) + given_back_q;
+        for (int k = 0; k < frees && mshr_wait_q.size() != 0; k++) begin
+          req_t r;
+
+          r = mshr_wait_q.pop_front();
+          r.held = 1'b1;
+          held_tb++;
+          retry_q.push_front(r);
+          retry_time_q.push_front(cycle);
+        end
+        given_back_q = given_back;
+        given_back = 0;
+      end
+      dmem.held_count <= HELD_W'(held_tb + given_back_q);
+
       if (($urandom_range(0, 2999) == 0)) hot_base = $urandom_range(0, NLINES - 1);
       if ((cycle % 4000) == 0) begin
         mode = $urandom_range(0, 3);
@@ -936,7 +992,10 @@ module tb_l1d;
              loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
     $display("refusals: mshr %0d wtrack %0d order %0d port %0d", refusals[WAIT_MSHR],
              refusals[WAIT_WTRACK], refusals[WAIT_ORDER], refusals[WAIT_PORT]);
-    if (loads_done < 1000 || stores_done < 300 || atomics_done < 50 || fences_done < 5)
+    $display("woken miss replays: %0d taken, %0d refused again for a full table or queued line",
+             held_taken, held_refused);
+    if (loads_done < 1000 || stores_done < 300 || atomics_done < 50 || fences_done < 5 ||
+        held_taken == 0)
       fail("too little traffic completed");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
