@@ -756,6 +756,29 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
      - ATOMICS
      - RO
      - requests accepted by the atomic port
+   * - 0x15C
+     - REPLAY_BEHIND
+     - RO
+     - memory instructions refused because an older memory instruction of the warp was not
+       yet accepted
+   * - 0x168
+     - MSHR_FULL
+     - RO
+     - cycles in which every MSHR is busy
+   * - 0x16C
+     - MISS_QUEUED
+     - RO
+     - cycles in which a load miss waits in the miss queue
+   * - 0x170, 0x174
+     - STALL_SB0, STALL_SB1
+     - RO
+     - cycles in which the partition issues nothing and every warp with a buffered instruction
+       waits on its scoreboard
+   * - 0x178, 0x17C
+     - STALL_EMPTY0, STALL_EMPTY1
+     - RO
+     - cycles in which the partition issues nothing, has instructions in flight and has no
+       buffered instruction
 
 Partition 1 counters read zero in the Small build. The C header ``sw/sct_regs.h`` gives the same
 map.

@@ -31,6 +31,11 @@
 #define SCT_REG_AXI_RD_BEATS   0x150u
 #define SCT_REG_AXI_WR_BEATS   0x154u
 #define SCT_REG_ATOMICS        0x158u
+#define SCT_REG_REPLAY_BEHIND  0x15Cu
+#define SCT_REG_MSHR_FULL      0x168u
+#define SCT_REG_MISS_QUEUED    0x16Cu
+#define SCT_REG_STALL_SB(p)    (0x170u + 4u * (p))
+#define SCT_REG_STALL_EMPTY(p) (0x178u + 4u * (p))
 
 /* ID fields */
 #define SCT_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)

@@ -319,13 +319,17 @@ void Testbench::queue_final_register_checks() {
     });
   }
   auto counters = std::make_shared<std::vector<uint32_t>>();
-  const uint32_t informative[] = {0x124, 0x128, 0x12C, 0x130, 0x134, 0x138, 0x140, 0x144, 0x148, 0x14C};
+  const uint32_t informative[] = {0x124, 0x128, 0x12C, 0x130, 0x134, 0x138, 0x140, 0x144, 0x148, 0x14C, 0x15C,
+                                   0x168, 0x16C, 0x170, 0x174, 0x178, 0x17C};
   for (uint32_t reg : informative) apb(false, reg, 0, [counters](uint32_t value, bool) { counters->push_back(value); });
   apb(false, kRegId, 0, [counters](uint32_t, bool) {
-    if (counters->size() < 10) return;
+    if (counters->size() < 17) return;
     const std::vector<uint32_t>& c = *counters;
-    std::printf("counters: replays mshr %u wtrack %u order %u bank %u port %u, bank conflicts %u, icache %u/%u, "
-                "dcache hits %u misses %u\n", c[0], c[1], c[2], c[3], c[4], c[5], c[6], c[7], c[8], c[9]);
+    std::printf("counters: replays mshr %u wtrack %u order %u bank %u port %u behind %u, bank conflicts %u, "
+                "icache %u/%u, dcache hits %u misses %u\n", c[0], c[1], c[2], c[3], c[4], c[10], c[5], c[6], c[7],
+                c[8], c[9]);
+    std::printf("counters: mshr full %u, miss queued %u, issue stalled on the scoreboard %u/%u, on fetch %u/%u\n",
+                c[11], c[12], c[13], c[14], c[15], c[16]);
   });
   if (!opt_.check_counters || counters_cleared_) return;
   auto exact = [this](uint32_t reg, const char* name, std::function<uint64_t()> expected) {

@@ -66,6 +66,13 @@ module sct_regs
     CNT_AXI_RD_BEATS,
     CNT_AXI_WR_BEATS,
     CNT_ATOMICS,
+    CNT_REPLAY_BEHIND,
+    CNT_MSHR_FULL = 26,  // 0x168, after two offsets kept free
+    CNT_MISS_QUEUED,
+    CNT_STALL_SB0,
+    CNT_STALL_SB1,
+    CNT_STALL_EMPTY0,
+    CNT_STALL_EMPTY1,
     NUM_COUNTERS
   } counter_e;
 
@@ -140,6 +147,8 @@ module sct_regs
   // EVENTS
   logic [NUM_COUNTERS-1:0] event_strobe;
   logic [1:0] issued;
+  logic [1:0] stall_sb;
+  logic [1:0] stall_empty;
   logic [1:0] fma_busy;
   logic [1:0] alu_busy;
   logic [1:0] sfu_busy;
@@ -148,12 +157,16 @@ module sct_regs
   for (genvar p = 0; p < 2; p++) begin : g_part_events
     if (p < NUM_PARTITIONS) begin : g_present
       assign issued[p] = perf_part[p].issued;
+      assign stall_sb[p] = perf_part[p].stall_scoreboard;
+      assign stall_empty[p] = perf_part[p].stall_empty;
       assign fma_busy[p] = perf_part[p].fma_busy;
       assign alu_busy[p] = perf_part[p].alu_busy;
       assign sfu_busy[p] = perf_part[p].sfu_busy;
       assign bank_conflict[p] = perf_part[p].bank_conflict;
     end else begin : g_absent
       assign issued[p] = 1'b0;
+      assign stall_sb[p] = 1'b0;
+      assign stall_empty[p] = 1'b0;
       assign fma_busy[p] = 1'b0;
       assign alu_busy[p] = 1'b0;
       assign sfu_busy[p] = 1'b0;
@@ -169,7 +182,12 @@ module sct_regs
     event_strobe[CNT_ALU_BUSY0+:2] = alu_busy;
     event_strobe[CNT_SFU_BUSY0+:2] = sfu_busy;
     event_strobe[CNT_BANK_CONFLICT0+:2] = bank_conflict;
-    event_strobe[CNT_REPLAY_MSHR+:NUM_WAIT_RES] = perf_mem.replay;
+    event_strobe[CNT_REPLAY_MSHR+:5] = perf_mem.replay[WAIT_PORT:WAIT_MSHR];
+    event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];
+    event_strobe[CNT_MSHR_FULL] = perf_mem.mshr_full;
+    event_strobe[CNT_MISS_QUEUED] = perf_mem.miss_queued;
+    event_strobe[CNT_STALL_SB0+:2] = stall_sb;
+    event_strobe[CNT_STALL_EMPTY0+:2] = stall_empty;
     event_strobe[CNT_ICACHE_HIT] = perf_mem.icache_hit;
     event_strobe[CNT_ICACHE_MISS] = perf_mem.icache_miss;
     event_strobe[CNT_DCACHE_HIT] = perf_mem.dcache_hit;
@@ -219,10 +237,12 @@ module sct_regs
       ADDR_TRAP_MASK: read_data = trap_q.mask;
       ADDR_TRAP_PC:   read_data = trap_q.pc;
       default: begin
-        // Select by compare, so that no index runs past the last counter.
+        // Select by compare, so that no index runs past the last counter. The two offsets
+        // before MSHR_FULL hold no counter and stay unmapped.
         mapped = 1'b0;
         for (int i = 0; i < NUM_COUNTERS; i++) begin
-          if (word_addr == ADDR_COUNTER_BASE + 10'(i)) begin
+          if ((word_addr == ADDR_COUNTER_BASE + 10'(i)) &&
+              ((i <= int'(CNT_REPLAY_BEHIND)) || (i >= int'(CNT_MSHR_FULL)))) begin
             read_data = counter_q[i];
             mapped = 1'b1;
           end
