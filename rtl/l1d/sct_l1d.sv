@@ -80,7 +80,6 @@ module sct_l1d
   dmem_tag_t                  ans_tag;
   logic       [LINE_BITS-1:0] ans_data;
   logic       [    BEATS-1:0] ans_err;
-  logic                       prt_freed;
   logic                       mshr_freed;
   logic                       wt_alloc;
   logic                       wt_full;
@@ -93,7 +92,6 @@ module sct_l1d
 
   // Allocations held for woken replays, and those freed in the previous cycle, which the LSU
   // hands to waiters in this one.
-  logic              prt_full;
   logic              miss_merge;
   logic [HELD_W:0]   reserved;
 
@@ -129,8 +127,6 @@ module sct_l1d
       .ans_tag_o          (ans_tag),
       .ans_data_o         (ans_data),
       .ans_err_o          (ans_err),
-      .prt_freed_o        (prt_freed),
-      .prt_full_o         (prt_full),
       .mshr_freed_o       (mshr_freed),
       .refill             (refill),
       .axi                (axi)
@@ -445,9 +441,9 @@ module sct_l1d
     if (!rst_ni) begin
       for (int r = 0; r < NUM_WAIT_RES; r++) dmem.wake_count[r] <= '0;
     end else begin
-      // An MSHR that frees gives one allocation back. Entries of a full pending-request table
-      // wake waiters as well, or a waiter refused for the table alone could wait forever.
-      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(mshr_freed) + WAKE_W'(prt_full && prt_freed);
+      // An MSHR that frees gives one allocation back. A replay refused again, for a full
+      // pending-request table say, gives its wake back in the LSU and waits for the next one.
+      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(mshr_freed);
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
       dmem.wake_count[WAIT_ORDER]  <= mshr_freed ? WAKE_W'(NUM_WARPS) : '0;

@@ -51,8 +51,6 @@ module sct_l1d_miss
     output logic      [    BEATS-1:0] ans_err_o,
 
     // FREES
-    output logic prt_freed_o,
-    output logic prt_full_o,
     output logic mshr_freed_o,
 
     sct_refill_if.l1d refill,
@@ -196,7 +194,6 @@ module sct_l1d_miss
   // The queue head takes the first free MSHR, so a new miss queues behind it.
   assign mq_pop = !mq_empty && any_free;
   assign miss_ok_o = !prt_full && ((|mshr_merge) || (!mq_match && unit_room));
-  assign prt_full_o = prt_full;
   assign merge_o = |mshr_merge;
   assign new_merge = miss_i && (|mshr_merge);
   assign new_alloc = miss_i && !(|mshr_merge) && mq_empty && any_free;
@@ -384,7 +381,6 @@ module sct_l1d_miss
   assign ans_data_o = fill_line;
   assign ans_err_o = err_q[fe_mshr_q];
   assign ans_fire = ans_valid_o && ans_ready_i;
-  assign prt_freed_o = ans_fire;
 
   assign install_valid_o = (fe_state_q == FE_ANSWER) && fe_install_q;
   assign install_line_o = mline_q[fe_mshr_q];

@@ -201,13 +201,14 @@ module sct_lsu
     smem_start  = 1'b0;
     fq_push     = 1'b0;
     if (c_valid_q && !store_hold && q_free) begin
-      if ((c_rem_q != '0) && store_first_mis && !local_ok) begin
-        q_load      = 1'b1;
-        q_load_kind = Q_BEHIND;
-      end else if (c_rem_q != '0) begin
+      if (c_rem_q != '0) begin
         if ((c_class_q != OP_GLOAD) || lt_free) begin
           q_load     = 1'b1;
           move_lanes = line_lanes;
+        end
+        if (store_first_mis && !local_ok) begin
+          q_load_kind = Q_BEHIND;
+          move_lanes  = '0;
         end
       end else if (c_local_q) begin
         if (!local_ok) begin

@@ -546,7 +546,12 @@ module tb_l1d;
         if (dmem.req_refuse) begin
           refusals[dmem.req_res]++;
           if (req_cur.kind == DMEM_LOAD) tag_busy[req_cur.tag] = 1'b0;
-          if (req_cur.held && (dmem.req_res == WAIT_MSHR)) held_refused++;
+          // A held miss may be refused again only for a queued line or a full request table.
+          if (req_cur.held && (dmem.req_res == WAIT_MSHR)) begin
+            held_refused++;
+            if (!u_dut.u_miss.mq_match && !u_dut.u_miss.prt_full)
+              fail("a miss woken by a freed allocation was refused for the allocation again");
+          end
           if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
             req_cur.held = 1'b0;
             mshr_wait_q.push_back(req_cur);
@@ -992,7 +997,7 @@ module tb_l1d;
              loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
     $display("refusals: mshr %0d wtrack %0d order %0d port %0d", refusals[WAIT_MSHR],
              refusals[WAIT_WTRACK], refusals[WAIT_ORDER], refusals[WAIT_PORT]);
-    $display("woken miss replays: %0d taken, %0d refused again for a full table or queued line",
+    $display("woken miss replays: %0d taken, %0d refused again for a queued line or full table",
              held_taken, held_refused);
     if (loads_done < 1000 || stores_done < 300 || atomics_done < 50 || fences_done < 5 ||
         held_taken == 0)
