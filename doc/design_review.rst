@@ -6,7 +6,7 @@ requirements and the plan. They worked concrete cases through it and reported ea
 the case that shows it. A second review of the plan followed later with the same rules, and
 each later change of the architecture (the full-warp LSU input, the divide queue of the integer
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
-collector's bank reads and moves) was reviewed the same way, by a reviewer who had only the requirements and the change. The
+collector's bank reads and moves, up to four memory instructions per warp) was reviewed the same way, by a reviewer who had only the requirements and the change. The
 table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -413,6 +413,111 @@ not exist yet says so.
      - low
      - The RTL did not change, because the rule describes it.
      - ``fma_peak`` and ``fma_random`` on both builds, with the new assertions.
+   * - DR-49
+     - Load A of a warp is refused (miss queue full), store B to word x is refused behind it and
+       load C of x by the same thread is still collecting. A replays and is accepted, then C
+       is accepted before B replays and returns the old value of x.
+     - high
+     - Every memory instruction carries a per-warp sequence number from issue, and only the
+       warp's oldest unaccepted instruction is accepted. Entries behind it wait in the replay
+       queue and are woken in sequence order.
+     - Top-level test ``mem_order_replay`` (store then load of one word by one thread behind a
+       refused load, with the collector delayed by writebacks; not yet in the test list).
+       Assertions ``a_accept_in_order`` and ``a_request_oldest`` of the LSU checker in every run.
+   * - DR-50
+     - Store A to a line that has another warp's MSHR passes the check stage, and load B of the
+       same word passes it a cycle later. The L1D refuses A, then B merges into the MSHR and
+       returns the old value. The mirror case is a refused load followed by a store to its
+       word.
+     - high
+     - Order is enforced where acceptance is decided: at the request to the L1D and at the
+       hand-over to shared memory and the fence queue, not at the check stage.
+     - Top-level tests ``mem_order_store_mshr`` and ``mem_order_load_store`` (not yet in the
+       test list). Assertions ``a_request_oldest`` and ``a_local_oldest`` in every run.
+   * - DR-51
+     - Loads A and B of a warp are refused and C is still collecting when the CTA aborts. A and
+       B are dropped, C is refused behind A for ever and the drain never ends. The next CTA on
+       the slot is refused for ever as well.
+     - high
+     - A refusal of an aborting warp retires its instruction as dropped, and the LSU retires a
+       dropped instruction that no table holds. Launch resets the warp's sequence numbers in
+       the scheduler and the LSU.
+     - Top-level test ``abort_replay_drain`` (an error response aborts a warp with refused and
+       collecting memory instructions, then a new CTA takes the slots; not yet in the test
+       list). The scheduler testbench phase ``abort drops a replay entry``.
+   * - DR-52
+     - On the Small build a load holds its register for about 143 cycles against an MSHR round
+       of 134, so four loads per warp give at most 84%. Five per warp fill 32 MSHRs and an
+       eight-entry miss queue, so the copy kernel refuses and replays lines, and each refusal
+       now refuses up to three younger instructions too.
+     - high
+     - The miss queue has 16 entries in both builds, and an allocation that wakes a waiter is
+       held for its replay.
+     - ``copy`` and ``copy_large`` at 90%, with the refusal counters of the run in the
+       microarchitecture notes. Assertion ``a_hold_for_its_replay`` of the L1D checker.
+   * - DR-53
+     - Loads A and B of a warp are refused, A for ``WAIT_MSHR`` and B behind it. A's replay is
+       issued, then an abort drops B. A one-bit drop per warp cannot tell the LSU that B was
+       dropped and A was not, so the LSU retires A while its replay is on its way, A writes its
+       register a second time and B never retires.
+     - high
+     - ``drop[l][m]`` names each dropped entry by its number modulo 4, and the LSU keeps the
+       destination of a dropped instruction that no table holds.
+     - Assertion ``a_drop`` of the scheduler checker (a drop names an entry in the queue or
+       arriving). The scheduler testbench retires dropped entries by number and fails on a drop
+       of an entry it did not refuse.
+   * - DR-54
+     - Load A's last line is accepted and shared store B of the same warp is handed over in the
+       same cycle. Two acceptances of one warp in one cycle reach the scheduler as one, so its
+       count falls behind the LSU's and a later entry is never woken.
+     - high
+     - Acceptances are reported from the request stage, at most one a cycle. A hand-over at the
+       check stage is reported when the instruction passes the request stage in the next cycle.
+     - Assertions ``a_accept_in_order`` and ``a_local_oldest`` of the LSU checker and
+       ``a_lsu_event`` of the scheduler checker, in every run.
+   * - DR-55
+     - Stores A and B of a warp both have a misaligned lane. B records its lane in the warp's
+       store error mask while A is refused, and A's retirement reports B's lane at A's PC.
+     - high
+     - A store with misaligned lanes that is not its warp's oldest unaccepted instruction is
+       refused behind before it records anything, and its replay is checked again.
+     - Not covered by a directed test. ``store_misaligned`` and ``trap_then_store`` cover the
+       single store.
+   * - DR-56
+     - On the Large build 32 warps keep four loads each. Refused loads keep their load table
+       entries, the 64 entries fill with refused loads, and a fresh load waiting for an entry
+       at the address stage keeps the woken replays behind it from ever reaching the L1D.
+     - high
+     - The load table has an entry for every instruction that can be unaccepted (128 on Large,
+       64 on Small), so a full table holds an accepted load, which drains.
+     - ``copy_large`` and the Large memory tests. No test fills the table with refused loads.
+   * - DR-57
+     - The L1D reserves the units it reports, but only the LSU knows how many waiters a count
+       woke and when a hold ends by a drop or a launch. A woken entry dropped in the cycle of
+       its wake-up could start a hold after the drop and keep its unit until launch.
+     - medium
+     - The LSU sends the number of held units on ``held_count``. A drop clears the waiter in
+       its own cycle before the wake-up, and no hold starts for a dropped warp.
+     - Assertion ``a_hold_for_its_replay`` of the L1D checker. The L1D testbench plays the
+       LSU's holds and needs at least one held miss taken.
+   * - DR-58
+     - Whether an MSHR that frees in a cycle can be allocated in that cycle was open. If it
+       could, a unit counted and held in the next cycle would already be gone.
+     - low
+     - A freed MSHR or queue slot is allocated from the next cycle, the one in which it is
+       counted. The RTL already worked so, and the notes now say it.
+     - Assertion ``a_hold_for_its_replay``.
+   * - DR-59
+     - Warp 0 is the oldest of two waiters on the write tracker, is woken by the one free, and
+       its CTA aborts before the replay. Warp 1 of another CTA waits with the tracker empty and
+       hangs. The same happens when the woken replay is refused for another resource before the
+       abort.
+     - high
+     - A woken replay that is dropped, or whose request is decided without taking the resource
+       it was woken for, gives its wake back in the next cycle's count. Found by the
+       cycle-by-cycle protocol model, whose rule this is.
+     - Not covered by a top-level test (two CTAs storing to full write tracker with a trap swept
+       over the wake-up). Listed as a known issue.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

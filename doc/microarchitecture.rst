@@ -26,8 +26,8 @@ Launch and abort (``sct_warp_ctl_if``)
   launched again. While it is high the scheduler issues nothing for the warp, drops every replay
   entry of the warp, and fetch stops fetching it. Instructions already past issue go on to the
   LSU. Those that are accepted finish normally, and those that are refused are dropped.
-- Dropped replay entries are announced to the LSU on ``drop[l]``, one strobe for every entry of
-  warp l dropped in that cycle. Their remaining lanes are never replayed, and the LSU sends each
+- Dropped replay entries are announced to the LSU on ``drop[l][m]``, which names each entry of
+  warp l dropped in that cycle by its number modulo 4. Their remaining lanes are never replayed, and the LSU sends each
   instruction's final writeback once the lines it has already accepted are done. The
   instruction therefore retires once, and only after nothing of it can still write a register.
 - Every unit reports a trap no later than the retirement of the trapping instruction. Dispatch
@@ -90,7 +90,8 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   empty warp.
 - The scheduler chooses a free collector unit (it tracks them itself: a unit is busy from issue
   until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
-  the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
+  the lanes still to do, with ``replay`` set), PC, the warp's fcsr and, for a memory
+  instruction, its sequence number ``seq``. The collector accepts every
   issue.
 - A divide (DIV, DIVU, REM, REMU) also needs a divide credit. The scheduler keeps one count per
   partition of the divides it has issued that the divider has not yet started, and issues a
@@ -283,15 +284,18 @@ acceptance is decided.
   its number. The number goes with the instruction through the issue register, the collector
   unit, the staging register and the LSU input (``seq``).
 - A memory instruction issues only while its warp has fewer than four memory instructions
-  between issue and acceptance and no replay entry. Refused instructions count among the four
+  between issue and acceptance, no replay entry and no refusal arriving in the decision cycle.
+  Refused instructions count among the four
   until they are accepted or dropped. An atomic also waits until the warp has no other memory
   instruction before acceptance, as well as for its stores and load misses. FENCE, CSR and
   ``bar.sync`` still wait for an empty warp.
 - An instruction is accepted when the L1D accepts its last line request (a load or store line,
   or an atomic lane), when it is handed to shared memory or to the fence queue, or when the
   check stage retires it because no lane is left to access. The LSU strobes ``accept_valid``
-  for it in that cycle. A warp's acceptances come in sequence order, so ``accept_valid``
-  carries no number.
+  from its request stage, at most once a cycle for the whole LSU: in the cycle the L1D takes
+  the last request, and for a hand-over or a retirement at the check stage in the next cycle,
+  when the instruction passes the request stage. A warp's acceptances come in sequence order,
+  so ``accept_valid`` carries no number.
 - The LSU keeps per warp the number of the oldest unaccepted instruction. It rises by one at
   every acceptance of the warp and nothing else moves it. The scheduler keeps the same count,
   and the number of the next issue.
@@ -315,10 +319,11 @@ Order check
   request follows the previous instruction's last one by at least a cycle, and the count has
   risen by then. The hand-over check at the check stage takes the acceptance of the same cycle
   into account for the same reason.
-- A global instruction is refused behind only after its first move, which has recorded its
+- A global load or atomic is refused behind only after its first move, which has recorded its
   failed lanes, so its replay carries lanes that passed the checks. A shared, fence or
-  lane-less instruction is refused behind before anything of it is recorded, so its refusal
-  carries every lane of its mask and the replay goes through the checks again. The addresses
+  lane-less instruction, and a store with misaligned lanes, is refused behind before anything
+  of it is recorded, so its refusal carries every lane of its mask and the replay goes through
+  the checks again. The addresses
   are the same, because the write-after-read check keeps rs1.
 
 Refusal, replay and wake-up
@@ -358,20 +363,33 @@ request that arrives in between cannot take it and the replay is not refused aga
 
 - The allocation units of ``WAIT_MSHR`` are the free MSHRs while the miss queue is empty and the
   free miss-queue slots. Every MSHR that frees gives one unit back, either itself or the queue
-  slot of the head that takes it, and ``wake_count[WAIT_MSHR]`` counts these units.
+  slot of the head that takes it, and ``wake_count[WAIT_MSHR]`` counts these units. An MSHR
+  that frees in a cycle can be allocated from the next cycle, the one in which it is counted.
 - In the cycle the L1D reports a count, those units are reserved as a whole. From the next
   cycle every waiter woken by them holds one unit, and the units that woke no one are free. The
-  L1D counts the held units and the units reported in the cycle as reserved.
+  LSU sends the number of held units on ``held_count``, and the L1D counts them and the units
+  reported in the cycle as reserved.
 - A hold belongs to the woken warp and records the number of its oldest instruction. A request
   matches the hold when its warp and number are the hold's. A load miss that needs a new MSHR or
   a queue slot is taken only if the units exceed the reserved count, or if it matches a hold
   and a unit is left. A hit or a merge takes no unit.
 - The hold ends when the matching request is decided, whatever the outcome, or when the entry
   is dropped, or at launch. It covers one allocation, which is all a one-line instruction
-  needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again, and a request
-  is still refused when the pending-request table is full, which holds no units.
+  needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again. So can the
+  held request itself when the pending-request table is full, which holds no units, or when
+  its line waits in the miss queue.
+- A waiter refused for a full pending-request table or a queued line is woken by MSHR frees
+  like the others. If its replay is refused again, it gives the wake back (see below) and waits
+  again, until the table has room or the line has its MSHR.
 - ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
   count as above.
+- A woken replay gives its wake back when its entry is dropped, or when its request is decided
+  without taking an entry of the resource it was woken for (refused for another reason, or for
+  ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
+  resource, and a unit of ``WAIT_MSHR`` given back stays reserved until then. Without this an
+  abort, or a refusal of the replay for another resource, could leave the remaining waiters
+  with nothing to wake them.
+- A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -383,9 +401,13 @@ Abort and launch
   in turn. Every instruction of an aborting warp is therefore accepted or dropped, each retires
   once, and the drain ends.
 - The LSU keeps, per warp and number modulo 4, the load table entry or atomic slot of an
-  instruction and whether it has been refused and not replayed, so that ``drop[l]`` finds every
-  dropped instruction. A dropped shared, fence or lane-less instruction has no table entry, and
-  the LSU sends its final writeback itself.
+  instruction, so that a drop finds the instruction it names. A refused load keeps its load
+  table entry, and the table has an entry for every memory instruction that can be unaccepted
+  (four per warp, at least 64), so a full table always holds an accepted load, which drains.
+  A smaller table could fill with refused loads while a fresh load waits for an entry ahead of
+  the replays that would free them. A dropped store is retired once
+  the warp has no write burst outstanding. A dropped shared, fence or lane-less instruction has
+  no table entry, and the LSU sends its final writeback itself.
 - Warp launch resets the warp's issue number, oldest-unaccepted count and replay entries in the
   scheduler, and its oldest-unaccepted count, waiter record and hold in the LSU. A slot is
   launched only when its warp is idle, so nothing of the previous CTA is still numbered.
@@ -393,9 +415,13 @@ Abort and launch
 Trap reports
 ~~~~~~~~~~~~
 
-- Trapping lanes are reported by the LSU on its trap port in the cycle the instruction's last
-  writeback is granted, so every LSU trap is reported when its instruction retires. It retires
-  once, with the lanes that did not trap written back, and gives one report: the lanes of its
+- Trapping lanes are reported by the LSU on its trap port in the first cycle in which the
+  instruction's last writeback is offered on the writeback port. The collector retires the
+  instruction when its bank write is done, which is in that cycle or later: a writeback that
+  merges into a partly written row (a load with misaligned lanes is one) retires one cycle
+  after the collector takes it, and the collector may take it late. Every LSU trap is therefore
+  reported no later than its instruction retires, and can be reported a cycle or more before
+  it. The instruction retires once, with the lanes that did not trap written back, and gives one report: the lanes of its
   first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
   neither written back nor reported.
 - A lane of a global instruction that fails the misalignment or shared range check is done at
@@ -403,8 +429,8 @@ Trap reports
   refusal's lanes, and counts as accepted for ``accept_valid``. The other lanes of the
   instruction go on to memory as usual. A replay of a global instruction carries only lanes
   that passed both checks, and its addresses are unchanged because the write-after-read hold
-  keeps rs1, so it never fails a check. A shared or lane-less instruction refused behind an
-  older one is the exception, as given under Order check.
+  keeps rs1, so it never fails a check. The instructions refused behind an older one before
+  anything of them is recorded are the exception, as given under Order check.
 - The failed lanes of the first pass wait for the retirement in the table that retires the
   instruction:
 
@@ -448,8 +474,8 @@ LSU and L1D (``sct_dmem_if``)
   it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
   open when it invalidates are marked stale (see below).
 - Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
-  MSHR refusals are woken per freed MSHR, which frees one allocation unit and at least one
-  pending-request entry. Bank and port refusals are never raised: the LSU stalls instead while its load table, line tags,
+  MSHR refusals are woken per freed MSHR (see Held resources). Bank and port refusals are never
+  raised: the LSU stalls instead while its load table, line tags,
   atomic slots, fence queue or shared memory are busy, and every one of these drains.
 - A load miss to a line that is already in the miss queue is refused rather than merged.
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
@@ -535,6 +561,60 @@ presented AR stays on the channel until taken.
    * - Stale MSHR (``hold_stale_q``)
      - allocation, if a stale MSHR of the line lacks data
      - that MSHR no longer lacks data
+
+Copy bandwidth
+--------------
+
+The copy kernel of ``make test`` (``copy`` on Small, ``copy_large`` on Large) moves 128 KB per
+CTA at 128-cycle read latency. The counters below were read at the end of those runs. The
+window is the span from the first to the last R beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small (``copy``)
+     - Large (``copy_large``)
+   * - AXI read data, share of 32 B/cycle
+     - 75.8%
+     - 88.5%
+   * - Window, cycles
+     - 5,412
+     - 18,529
+   * - REPLAY_MSHR, REPLAY_WTRACK, REPLAY_ORDER
+     - 0, 0, 0
+     - 1,540, 0, 0
+   * - REPLAY_BEHIND
+     - 0
+     - 590
+   * - MSHR_FULL, cycles
+     - 2,881
+     - 12,982
+   * - MISS_QUEUED, cycles
+     - 3,464
+     - 16,612
+   * - STALL_SB, cycles (partition 0, 1)
+     - 1,121
+     - 227, 222
+   * - STALL_EMPTY, cycles (partition 0, 1)
+     - 197
+     - 171, 142
+
+Both miss the 90% target of the requirements:
+
+- On Small nothing is refused, so neither the sequence order nor the replays cost anything.
+  The figure is 2.5 points below the 78.3% measured with one memory instruction per warp and an
+  eight-entry miss queue. We have not isolated the cause, and no run with either of the old
+  rules alone was made.
+  The MSHRs are all busy in only about half of the window. The kernel keeps two batches of four
+  loads per warp in eight registers against a six-entry scoreboard, and a batch's stores wait
+  for its loads' data, so the eight warps do not keep enough misses in flight. Issue is the
+  limiting stage.
+- On Large the miss queue holds a miss in 90% of the window, so the MSHRs are the limiting
+  stage. The rate reached means each MSHR is allocated again about every 145 cycles, against
+  the 142 that 90% allows, and an MSHR stays free for one cycle between its last beat and the
+  next allocation. The 32 warps keep more loads than the 48 allocation units, so 1,540 misses
+  are refused and 590 instructions are refused behind them.
 
 Writeback and retire classes
 ----------------------------
