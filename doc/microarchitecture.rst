@@ -285,10 +285,9 @@ acceptance is decided.
   unit, the staging register and the LSU input (``seq``).
 - A memory instruction issues only while its warp has fewer than four memory instructions
   between issue and acceptance, no replay entry and no refusal arriving in the decision cycle.
-  Refused instructions count among the four
-  until they are accepted or dropped. An atomic also waits until the warp has no other memory
-  instruction before acceptance, as well as for its stores and load misses. FENCE, CSR and
-  ``bar.sync`` still wait for an empty warp.
+  Refused instructions count among the four until they are accepted or dropped. An atomic also
+  waits until the warp has no other memory instruction before acceptance, as well as for its
+  stores and load misses. FENCE, CSR and ``bar.sync`` still wait for an empty warp.
 - An instruction is accepted when the L1D accepts its last line request (a load or store line,
   or an atomic lane), when it is handed to shared memory or to the fence queue, or when the
   check stage retires it because no lane is left to access. The LSU strobes ``accept_valid``
@@ -323,8 +322,7 @@ Order check
   failed lanes, so its replay carries lanes that passed the checks. A shared, fence or
   lane-less instruction, and a store with misaligned lanes, is refused behind before anything
   of it is recorded, so its refusal carries every lane of its mask and the replay goes through
-  the checks again. The addresses
-  are the same, because the write-after-read check keeps rs1.
+  the checks again. The addresses are the same, because the write-after-read check keeps rs1.
 
 Refusal, replay and wake-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -395,7 +393,7 @@ Abort and launch
 ~~~~~~~~~~~~~~~~
 
 - An abort drops every entry of the warp. A refusal that arrives while its warp's abort is high
-  is dropped at once. Both are announced on ``drop[l]``.
+  is dropped at once. Both are announced on ``drop[l][m]``.
 - A dropped instruction is not accepted, so the LSU's oldest-unaccepted count stays at it and
   every younger instruction of the warp that reaches the LSU is refused behind it and dropped
   in turn. Every instruction of an aborting warp is therefore accepted or dropped, each retires
@@ -405,11 +403,11 @@ Abort and launch
   table entry, and the table has an entry for every memory instruction that can be unaccepted
   (four per warp, at least 64), so a full table always holds an accepted load, which drains.
   A smaller table could fill with refused loads while a fresh load waits for an entry ahead of
-  the replays that would free them. A dropped store is retired once
-  the warp has no write burst outstanding. A dropped shared, fence or lane-less instruction has
-  no table entry, and the LSU sends its final writeback itself.
+  the replays that would free them. A dropped store is retired once the warp has no write burst
+  outstanding. A dropped shared, fence or lane-less instruction has no table entry, and the LSU
+  sends its final writeback itself.
 - Warp launch resets the warp's issue number, oldest-unaccepted count and replay entries in the
-  scheduler, and its oldest-unaccepted count, waiter record and hold in the LSU. A slot is
+  scheduler, and its oldest-unaccepted count, waiter record, woken record and hold in the LSU. A slot is
   launched only when its warp is idle, so nothing of the previous CTA is still numbered.
 
 Trap reports
