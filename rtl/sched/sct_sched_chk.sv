@@ -143,6 +143,7 @@ module sct_sched_chk
   logic               bad_mem_hold;
   logic               bad_serial;
   logic               bad_replay;
+  logic               bad_replay_order;
   logic               bad_lsu_event;
   logic               bad_retire;
   logic               bad_drop;
@@ -226,9 +227,10 @@ module sct_sched_chk
         (issue_seq_i != mem_issue_q[issue_warp_i]);
 
     bad_replay = issue_valid_i && issue_replay_i &&
-        ((issue_seq_i != mem_accept_q[issue_warp_i]) ||
-         !replay_q[issue_warp_i][mem_slot_of(issue_seq_i)] ||
+        (!replay_q[issue_warp_i][mem_slot_of(issue_seq_i)] ||
          (issue_mask_i != replay_mask_q[issue_warp_i][mem_slot_of(issue_seq_i)]));
+    bad_replay_order = issue_valid_i && issue_replay_i &&
+        (issue_seq_i != mem_accept_q[issue_warp_i]);
 
     // The accepted instruction is the oldest, and it must be in the LSU, not in the queue.
     bad_lsu_event = (accept_valid_i && (!mem_any[accept_warp_i] ||
@@ -487,6 +489,12 @@ module sct_sched_chk
   a_memory_sequence :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_seq)
   else $error("warp %0d issued a memory instruction out of sequence", issue_warp_i);
+
+  a_replay_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_replay_order)
+  else
+    $error("warp %0d replayed number %0d while %0d is its oldest unaccepted", issue_warp_i,
+           issue_seq_i, mem_accept_q[issue_warp_i]);
 
   a_replay_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_replay)
