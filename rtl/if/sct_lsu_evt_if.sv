@@ -4,7 +4,7 @@ interface sct_lsu_evt_if;
   import sct_cfg_pkg::*;
   import sct_pkg::*;
 
-  logic accept_valid;  // every lane of the warp's memory instruction is accepted
+  logic accept_valid;  // the warp's oldest unaccepted memory instruction is accepted
   lwarp_id_t accept_warp;
   logic refuse_valid;
   lwarp_id_t refuse_warp;
