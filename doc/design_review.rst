@@ -415,67 +415,111 @@ not exist yet says so.
      - The RTL did not change, because the rule describes it.
      - ``fma_peak`` and ``fma_random`` on both builds, with the new assertions.
    * - DR-49
-     - Packed FP16 and BF16. An R4 encoding in custom-3 leaves two bits beside rs1, rs2, rs3, rd
-       and rm, but four fused forms in two formats need three, and nothing is left for the
-       other packed operations.
+     - Load A of a warp is refused (miss queue full), store B to word x is refused behind it and
+       load C of x by the same thread is still collecting. A replays and is accepted, then C
+       is accepted before B replays and returns the old value of x.
      - high
-     - R type only. The fused forms accumulate into rd, which decode reads as the third source,
-       so the scoreboard and the write-after-read check cover it.
-     - Decode unit vectors of every packed encoding in both formats and of the illegal
-       encodings around them.
+     - Every memory instruction carries a per-warp sequence number from issue, and only the
+       warp's oldest unaccepted instruction is accepted. Entries behind it wait in the replay
+       queue and are woken in sequence order.
+     - Top-level test ``mem_order_replay`` (store then load of one word by one thread behind a
+       refused load, with the collector delayed by writebacks) and its variant
+       ``mem_order_replay_behind``, which also requires a refusal behind the older one.
+       Assertions ``a_accept_in_order`` and ``a_request_oldest`` of the LSU checker in every run.
    * - DR-50
-     - An oracle that rounds the exact value once gives +0 for -0 x 5 + -0 and for 1 x 1 - 1 in
-       round-down, has no answer for infinity x 0 + qNaN, and raises UF for a product that
-       rounds up to the smallest normal number.
+     - Store A to a line that has another warp's MSHR passes the check stage, and load B of the
+       same word passes it a cycle later. The L1D refuses A, then B merges into the MSHR and
+       returns the old value. The mirror case is a refused load followed by a store to its
+       word.
      - high
-     - The oracle takes special cases by the RISC-V rules, zero signs by IEEE 754 and flags from
-       one rounding with tininess after rounding, and is checked against softfloatpy at FP16's
-       parameters before it is used for BF16.
-     - FMA unit vectors for each of these cases in both formats and every rounding mode.
+     - Order is enforced where acceptance is decided: at the request to the L1D and at the
+       hand-over to shared memory and the fence queue, not at the check stage.
+     - Top-level tests ``mem_order_store_mshr`` and ``mem_order_load_store``, with their
+       ``_behind`` variants. Assertions ``a_request_oldest`` and ``a_local_oldest`` in every run.
    * - DR-51
-     - 32 lanes of two elements every two cycles is 32 element operations per cycle per
-       partition, not 64.
-     - medium
-     - Figure corrected.
-     - The FMA busy counter of the top-level tests ``packed_peak`` and ``packed_peak_large``. Not yet
-       written.
+     - Loads A and B of a warp are refused and C is still collecting when the CTA aborts. A and
+       B are dropped, C is refused behind A for ever and the drain never ends. The next CTA on
+       the slot is refused for ever as well.
+     - high
+     - A refusal of an aborting warp retires its instruction as dropped, and the LSU retires a
+       dropped instruction that no table holds. Launch resets the warp's sequence numbers in
+       the scheduler and the LSU.
+     - Top-level test ``abort_replay_drain`` (an error response aborts a warp with refused and
+       collecting memory instructions, then a new CTA takes the slots; no run shows that one
+       was still collecting at the abort, see weakness abort-drain-collecting). The scheduler testbench phase ``abort drops a replay entry``.
    * - DR-52
-     - SoftFloat built without the RISC-V specialization returns 0x7E01 for sNaN + 1 and 0xFE00
-       for infinity x 0 in FP16, and it has no minimum, maximum or sign injection.
-     - medium
-     - Each run checks its oracle's NaN answers first and fails otherwise. Minimum, maximum and
-       sign injection follow the RISC-V rules as written, with directed vectors on signed zeros
-       and on quiet and signaling NaNs.
-     - The oracle self-check at the start of the FMA unit testbench, and its directed vectors.
+     - On the Small build a load holds its register for about 143 cycles against an MSHR round
+       of 134, so four loads per warp give at most 84%. Five per warp fill 32 MSHRs and an
+       eight-entry miss queue, so the copy kernel refuses and replays lines, and each refusal
+       now refuses up to three younger instructions too.
+     - high
+     - The miss queue has 16 entries in both builds, and an allocation that wakes a waiter is
+       held for its replay.
+     - ``copy`` and ``copy_large`` at 90%, with the refusal counters of the run in the
+       microarchitecture notes. Assertion ``a_hold_for_its_replay`` of the L1D checker.
    * - DR-53
-     - fcvt.s.h2 f1, f2, 0 with f2 = 0x7D00_3C00. If the datapath of element 1 received bits 31:16
-       of rs1 as for the other packed operations, it would raise NV for its signaling NaN, and the
-       lane ORs both elements' flags, so fflags would get NV for an exact conversion of 1.0.
-     - medium
-     - Both 16-bit datapaths receive element k for the widening conversions, so their flags are
-       those of element k. The notes now say so.
-     - FMA unit vectors of fcvt.s.h2 and fcvt.s.bf2 over pairs of special elements (signaling
-       NaNs among them) with k = 0 and 1.
+     - Loads A and B of a warp are refused, A for ``WAIT_MSHR`` and B behind it. A's replay is
+       issued, then an abort drops B. A one-bit drop per warp cannot tell the LSU that B was
+       dropped and A was not, so the LSU retires A while its replay is on its way, A writes its
+       register a second time and B never retires.
+     - high
+     - ``drop[l][m]`` names each dropped entry by its number modulo 4, and the LSU keeps the
+       destination of a dropped instruction that no table holds.
+     - Assertion ``a_drop`` of the scheduler checker (a drop names an entry in the queue or
+       arriving). The scheduler testbench retires dropped entries by number and fails on a drop
+       of an entry it did not refuse.
    * - DR-54
-     - The widening conversions carry the element to stage 5 past the normalizer, and the stage
-       table showed no normalizer there, but an FP16 subnormal (0x0001 is 2^-24, 0x33800000) is a
-       normal binary32 number.
-     - low
-     - No change in the design, which widens in stage 5 with a 10-bit leading-zero count and
-       shift of its own. The stage table now shows it.
-     - FMA unit vectors widening the FP16 subnormals 0x0001, 0x0002 and 0x03FF and their
-       negatives, with k = 0 and 1.
+     - Load A's last line is accepted and shared store B of the same warp is handed over in the
+       same cycle. Two acceptances of one warp in one cycle reach the scheduler as one, so its
+       count falls behind the LSU's and a later entry is never woken.
+     - high
+     - Acceptances are reported from the request stage, at most one a cycle. A hand-over at the
+       check stage is reported when the instruction passes the request stage in the next cycle.
+     - Assertions ``a_accept_in_order`` and ``a_local_oldest`` of the LSU checker and
+       ``a_lsu_event`` of the scheduler checker, in every run.
    * - DR-55
-     - The overflow rule spoke of a result above the largest finite number without saying after
-       rounding, so an oracle written from it gives 0x7C00 with OF for 65510.0 to FP16 in RNE,
-       where the answer is 0x7BFF with NX, and 0x7F80 for 0x7F7F7FFF to BF16.
+     - Stores A and B of a warp both have a misaligned lane. B records its lane in the warp's
+       store error mask while A is refused, and A's retirement reports B's lane at A's PC.
+     - high
+     - A store with misaligned lanes that is not its warp's oldest unaccepted instruction is
+       refused behind before it records anything, and its replay is checked again.
+     - Not covered by a directed test. ``store_misaligned`` and ``trap_then_store`` cover the
+       single store.
+   * - DR-56
+     - On the Large build 32 warps keep four loads each. Refused loads keep their load table
+       entries, the 64 entries fill with refused loads, and a fresh load waiting for an entry
+       at the address stage keeps the woken replays behind it from ever reaching the L1D.
+     - high
+     - The load table has an entry for every instruction that can be unaccepted (128 on Large,
+       64 on Small), so a full table holds an accepted load, which drains.
+     - ``copy_large`` and the Large memory tests. No test fills the table with refused loads.
+   * - DR-57
+     - The L1D reserves the units it reports, but only the LSU knows how many waiters a count
+       woke and when a hold ends by a drop or a launch. A woken entry dropped in the cycle of
+       its wake-up could start a hold after the drop and keep its unit until launch.
+     - medium
+     - The LSU sends the number of held units on ``held_count``. A drop clears the waiter in
+       its own cycle before the wake-up, and no hold starts for a dropped warp.
+     - Assertion ``a_hold_for_its_replay`` of the L1D checker. The L1D testbench plays the
+       LSU's holds and needs at least one held miss taken.
+   * - DR-58
+     - Whether an MSHR that frees in a cycle can be allocated in that cycle was open. If it
+       could, a unit counted and held in the next cycle would already be gone.
      - low
-     - The specification now raises OF when the result rounded with an unbounded exponent is
-       above the largest finite number. The datapath tests the rounded exponent, so it did not
-       change.
-     - FMA unit vectors of the narrowing conversions at the largest finite number, at the
-       halfway point above it and beyond, in every rounding mode. A source just below the
-       halfway point (65510.0) is not among them yet.
+     - A freed MSHR or queue slot is allocated from the next cycle, the one in which it is
+       counted. The RTL already worked so, and the notes now say it.
+     - Assertion ``a_hold_for_its_replay``.
+   * - DR-59
+     - Warp 0 is the oldest of two waiters on the write tracker, is woken by the one free, and
+       its CTA aborts before the replay. Warp 1 of another CTA waits with the tracker empty and
+       hangs. The same happens when the woken replay is refused for another resource before the
+       abort.
+     - high
+     - A woken replay that is dropped, or whose request is decided without taking the resource
+       it was woken for, gives its wake back in the next cycle's count. Found by the
+       cycle-by-cycle protocol model, whose rule this is.
+     - Not covered by a top-level test (two CTAs storing to full write tracker with a trap swept
+       over the wake-up). Listed as a known issue.
    * - DR-60
      - An atomic writes word V of bank 0 in the data stage while the next load has lane 0 on
        another word of bank 0 and lane 1 in bank 1, with a third instruction waiting. Judged from
@@ -487,6 +531,67 @@ not exist yet says so.
        asserts that the round register is never loaded while it holds a pending lane.
      - Shared-memory unit testbench, directed case ``deferred lane`` (values and cycle counts) and
        the read-modify-write mix; ``a_smem_round_load`` in every top-level run.
+   * - DR-61
+     - Packed FP16 and BF16. An R4 encoding in custom-3 leaves two bits beside rs1, rs2, rs3, rd
+       and rm, but four fused forms in two formats need three, and nothing is left for the
+       other packed operations.
+     - high
+     - R type only. The fused forms accumulate into rd, which decode reads as the third source,
+       so the scoreboard and the write-after-read check cover it.
+     - Decode unit vectors of every packed encoding in both formats and of the illegal
+       encodings around them.
+   * - DR-62
+     - An oracle that rounds the exact value once gives +0 for -0 x 5 + -0 and for 1 x 1 - 1 in
+       round-down, has no answer for infinity x 0 + qNaN, and raises UF for a product that
+       rounds up to the smallest normal number.
+     - high
+     - The oracle takes special cases by the RISC-V rules, zero signs by IEEE 754 and flags from
+       one rounding with tininess after rounding, and is checked against softfloatpy at FP16's
+       parameters before it is used for BF16.
+     - FMA unit vectors for each of these cases in both formats and every rounding mode.
+   * - DR-63
+     - 32 lanes of two elements every two cycles is 32 element operations per cycle per
+       partition, not 64.
+     - medium
+     - Figure corrected.
+     - The FMA busy counter of the top-level tests ``packed_peak`` and ``packed_peak_large``.
+   * - DR-64
+     - SoftFloat built without the RISC-V specialization returns 0x7E01 for sNaN + 1 and 0xFE00
+       for infinity x 0 in FP16, and it has no minimum, maximum or sign injection.
+     - medium
+     - Each run checks its oracle's NaN answers first and fails otherwise. Minimum, maximum and
+       sign injection follow the RISC-V rules as written, with directed vectors on signed zeros
+       and on quiet and signaling NaNs.
+     - The oracle self-check at the start of the FMA unit testbench, and its directed vectors.
+   * - DR-65
+     - fcvt.s.h2 f1, f2, 0 with f2 = 0x7D00_3C00. If the datapath of element 1 received bits 31:16
+       of rs1 as for the other packed operations, it would raise NV for its signaling NaN, and the
+       lane ORs both elements' flags, so fflags would get NV for an exact conversion of 1.0.
+     - medium
+     - Both 16-bit datapaths receive element k for the widening conversions, so their flags are
+       those of element k. The notes now say so.
+     - FMA unit vectors of fcvt.s.h2 and fcvt.s.bf2 over pairs of special elements (signaling
+       NaNs among them) with k = 0 and 1.
+   * - DR-66
+     - The widening conversions carry the element to stage 5 past the normalizer, and the stage
+       table showed no normalizer there, but an FP16 subnormal (0x0001 is 2^-24, 0x33800000) is a
+       normal binary32 number.
+     - low
+     - No change in the design, which widens in stage 5 with a 10-bit leading-zero count and
+       shift of its own. The stage table now shows it.
+     - FMA unit vectors widening the FP16 subnormals 0x0001, 0x0002 and 0x03FF and their
+       negatives, with k = 0 and 1.
+   * - DR-67
+     - The overflow rule spoke of a result above the largest finite number without saying after
+       rounding, so an oracle written from it gives 0x7C00 with OF for 65510.0 to FP16 in RNE,
+       where the answer is 0x7BFF with NX, and 0x7F80 for 0x7F7F7FFF to BF16.
+     - low
+     - The specification now raises OF when the result rounded with an unbounded exponent is
+       above the largest finite number. The datapath tests the rounded exponent, so it did not
+       change.
+     - FMA unit vectors of the narrowing conversions at the largest finite number, at the
+       halfway point above it and beyond, in every rounding mode. A source just below the
+       halfway point (65510.0) is not among them yet.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -80,8 +80,6 @@ module sct_l1d
   dmem_tag_t                  ans_tag;
   logic       [LINE_BITS-1:0] ans_data;
   logic       [    BEATS-1:0] ans_err;
-  logic                       prt_freed;
-  logic                       mq_popped;
   logic                       mshr_freed;
   logic                       wt_alloc;
   logic                       wt_full;
@@ -92,6 +90,13 @@ module sct_l1d
   logic                       aq_freed;
   logic                       aq_sent;
 
+  // Allocations held for woken replays, and those freed in the previous cycle, which the LSU
+  // hands to waiters in this one.
+  logic              miss_merge;
+  logic [HELD_W:0]   reserved;
+
+  assign reserved = (HELD_W + 1)'(dmem.held_count) + (HELD_W + 1)'(dmem.wake_count[WAIT_MSHR]);
+
   sct_l1d_miss u_miss (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -99,6 +104,9 @@ module sct_l1d
       .req_line_i         (dmem.req_line),
       .line_busy_o        (miss_line_busy),
       .miss_ok_o          (miss_ok),
+      .held_i             (dmem.req_held),
+      .merge_o            (miss_merge),
+      .reserved_i         (reserved),
       .miss_i             (miss_take),
       .miss_tag_i         (dmem.req_tag),
       .hold_line_o        (hold_line),
@@ -119,8 +127,6 @@ module sct_l1d
       .ans_tag_o          (ans_tag),
       .ans_data_o         (ans_data),
       .ans_err_o          (ans_err),
-      .prt_freed_o        (prt_freed),
-      .mq_popped_o        (mq_popped),
       .mshr_freed_o       (mshr_freed),
       .refill             (refill),
       .axi                (axi)
@@ -337,6 +343,7 @@ module sct_l1d
   end
 
   assign req_take = dmem.req_valid && dmem.req_ready && !dmem.req_refuse;
+  assign dmem.req_alloc = miss_take && !miss_merge;
   assign evict = wt_alloc || aq_alloc;
 
   // FENCE
@@ -434,7 +441,9 @@ module sct_l1d
     if (!rst_ni) begin
       for (int r = 0; r < NUM_WAIT_RES; r++) dmem.wake_count[r] <= '0;
     end else begin
-      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(prt_freed) + WAKE_W'(mq_popped);
+      // An MSHR that frees gives one allocation back. A replay refused again, for a full
+      // pending-request table say, gives its wake back in the LSU and waits for the next one.
+      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(mshr_freed);
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
       dmem.wake_count[WAIT_ORDER]  <= mshr_freed ? WAKE_W'(NUM_WARPS) : '0;
@@ -447,5 +456,7 @@ module sct_l1d
   assign perf.dcache_hit = is_load && req_take && hit;
   assign perf.dcache_miss = is_load && req_take && !hit;
   assign perf.atomic = aq_sent;
+  assign perf.mshr_full = &u_miss.mshr_busy;
+  assign perf.miss_queued = !u_miss.mq_empty;
 
 endmodule
