@@ -221,9 +221,11 @@ gathered in a warp-wide result register, and every instruction sends one writeba
   issues. An instruction whose only active group is group 7 therefore offers its writeback 18
   cycles after its beat 1 is accepted, and one with all 32 lanes active 24 cycles after.
 - Divide and square root use four recurrence units, one per lane, which start together on one
-  group and keep it until all four are done. A unit spends one cycle on setup, 13 on the
-  recurrence and one on rounding. Such a group issues only when the approximate pipeline and
-  the units are empty, so results are written in issue order.
+  group and keep it until all four are done. Each unit retires two SRT radix-2 digits a cycle
+  on a carry-save remainder, so no carry chain lies in the recurrence. A unit spends one cycle
+  on setup, 13 on the recurrence, one on the sign of the final remainder, which corrects the
+  root and gives the sticky bit, and one on rounding. Such a group issues only when the
+  approximate pipeline and the units are empty, so results are written in issue order.
 - A queue of four entries holds each instruction from the issue of its last group until its
   writeback. The last group waits while the queue is full, and writebacks leave in order.
 - The scheduler lets at most two collector units hold SFU instructions at once.

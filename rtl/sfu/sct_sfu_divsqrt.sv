@@ -1,4 +1,4 @@
-// Radix-4 divide and square root unit, two restoring radix-2 steps per cycle.
+// Radix-4 divide and square root unit, two SRT radix-2 steps per cycle on a carry-save remainder.
 module sct_sfu_divsqrt
   import sct_pkg::*;
   import sct_fp_pkg::*;
@@ -18,12 +18,14 @@ module sct_sfu_divsqrt
 );
 
   localparam int unsigned ROOT_W = 26;  // integer bit, 23 fraction bits, guard and one more
-  localparam int unsigned REM_W = 30;
-  localparam int unsigned RADICAND_W = 2 * ROOT_W;
-  localparam int unsigned STEPS_PER_CYCLE = 2;
-  localparam int unsigned CYCLES = ROOT_W / STEPS_PER_CYCLE;
-  localparam int unsigned COUNT_W = $clog2(CYCLES + 1);
+  localparam int unsigned PARTIAL_W = ROOT_W + 1;  // partial root, with room for 1.0
+  localparam int unsigned REM_W = 30;  // sign, three integer bits, 26 fraction bits
+  localparam int unsigned ESTIMATE_W = 5;  // remainder estimate down to half units
   localparam int unsigned SEXP_W = 12;
+
+  // Square root starts from a root of 1.0 and a remainder of x - 1, so the carry word holds -1.
+  localparam logic [REM_W-1:0] MINUS_ONE = {{(REM_W - ROOT_W) {1'b1}}, ROOT_W'(0)};
+  localparam logic [PARTIAL_W-1:0] ONE = {1'b1, ROOT_W'(0)};
 
   typedef logic signed [SEXP_W-1:0] sexp_t;
 
@@ -31,12 +33,12 @@ module sct_sfu_divsqrt
     STATE_IDLE,
     STATE_NORM,
     STATE_ITER,
+    STATE_RESOLVE,
     STATE_ROUND,
     STATE_DONE
   } state_e;
 
   state_e state_q;
-  logic [COUNT_W-1:0] count_q;
   logic sqrt_q;
   logic [2:0] rm_q;
   logic sign_q;
@@ -48,9 +50,12 @@ module sct_sfu_divsqrt
   sexp_t exp_a_q;
   sexp_t exp_b_q;
   sexp_t biased_q;  // result exponent with the bias added
-  logic [REM_W-1:0] rem_q;
-  logic [ROOT_W-1:0] root_q;
-  logic [RADICAND_W-1:0] radicand_q;
+  logic [REM_W-1:0] rem_sum_q;
+  logic [REM_W-1:0] rem_carry_q;
+  logic [PARTIAL_W-1:0] root_q;
+  logic [PARTIAL_W-1:0] root_minus_q;  // root_q less one unit of the last digit taken
+  logic [ROOT_W-1:0] position_q;  // weight of the next digit, one-hot
+  logic sticky_q;
 
   // SPECIAL OPERANDS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,76 +93,107 @@ module sct_sfu_divsqrt
     end
   end
 
-  // TWO RESTORING STEPS
-  // Division compares the partial remainder with the divisor and doubles it.
-  // Square root brings down two radicand bits and compares with 4q + 1.
-  // The second step is computed for both outcomes of the first at once, so only one
-  // subtraction lies on the path. Its remainder after a successful first step is
-  // (P - T) mod 2^REM_W, and its difference P - T - trial is taken as a three-input sum
-  // whose bit REM_W is corrected by the borrow of P - T. Both are bit for bit the values
-  // of two steps in sequence.
+  // SRT STEPS
+  // Each step doubles the carry-save remainder and picks a digit of 1, 0 or -1 from the sum of
+  // its five top bits: 1 at an estimate of 0 or more, 0 at -1/2 and -1 below. Division then
+  // subtracts the digit times d, and square root subtracts 2S + 2^-(j+1) or adds 2S - 2^-(j+1),
+  // both built from the partial roots S and S - 2^-j by placing bits below them, so no carry
+  // chain lies in the loop. Remainders and roots are in units of 2^-26.
   typedef struct packed {
-    logic [REM_W-1:0]      rem;
-    logic [ROOT_W-1:0]     root;
-    logic [RADICAND_W-1:0] radicand;
+    logic [REM_W-1:0]     sum;
+    logic [REM_W-1:0]     carry;
+    logic [PARTIAL_W-1:0] root;
+    logic [PARTIAL_W-1:0] root_minus;
   } step_t;
 
-  function automatic step_t recur2(input step_t in, input logic is_sqrt,
-                                   input logic [MANT_W-1:0] divisor);
+  function automatic step_t srt_step(input step_t in, input logic [ROOT_W-1:0] position,
+                                     input logic is_sqrt, input logic [REM_W-1:0] divisor);
     step_t out;
-    logic [REM_W-1:0] partial;  // first step
-    logic [REM_W-1:0] trial;
-    logic [REM_W:0] diff;
-    logic [REM_W-1:0] shifted;  // second step after a failed first step (P)
-    logic [REM_W-1:0] taken;  // what a successful first step removes from P (T)
-    logic [REM_W-1:0] trial_fail;
-    logic [REM_W-1:0] trial_pass;
-    logic [REM_W:0] diff_fail;
-    logic [REM_W:0] shifted_less;  // P - T
-    logic [REM_W+1:0] diff_pass_sum;  // P - T - trial
-    logic [REM_W:0] diff_pass;
-    logic first;
-    logic second;
-    logic [REM_W-1:0] rem;
+    logic [REM_W-1:0] sum;
+    logic [REM_W-1:0] carry;
+    logic [ESTIMATE_W-1:0] estimate;
+    logic plus;
+    logic minus;
+    logic [REM_W-1:0] term_plus;
+    logic [REM_W-1:0] term_minus;
+    logic [REM_W-1:0] addend;
+    logic [REM_W-2:0] majority;
+    logic [PARTIAL_W-1:0] digit;
 
+    sum = in.sum << 1;
+    carry = in.carry << 1;
+    estimate = sum[REM_W-1-:ESTIMATE_W] + carry[REM_W-1-:ESTIMATE_W];
+    plus = !estimate[ESTIMATE_W-1];
+    minus = estimate[ESTIMATE_W-1] && (estimate != '1);
+
+    digit = PARTIAL_W'(position);
     if (is_sqrt) begin
-      partial = {in.rem[REM_W-3:0], in.radicand[RADICAND_W-1-:2]};
-      trial = REM_W'({in.root, 2'b01});
-      shifted = {partial[REM_W-3:0], in.radicand[RADICAND_W-3-:2]};
-      taken = {trial[REM_W-3:0], 2'b00};
-      trial_fail = REM_W'({in.root[ROOT_W-2:0], 3'b001});
-      trial_pass = REM_W'({in.root[ROOT_W-2:0], 3'b101});
+      term_plus = REM_W'({in.root, 1'b0}) | REM_W'(digit);
+      term_minus = REM_W'({in.root_minus, 1'b0}) | REM_W'({digit, 1'b0}) | REM_W'(digit);
     end else begin
-      partial = in.rem;
-      trial = REM_W'(divisor);
-      shifted = {partial[REM_W-2:0], 1'b0};
-      taken = {trial[REM_W-2:0], 1'b0};
-      trial_fail = trial;
-      trial_pass = trial;
+      term_plus = divisor;
+      term_minus = divisor;
     end
 
-    diff = {1'b0, partial} - {1'b0, trial};
-    diff_fail = {1'b0, shifted} - {1'b0, trial_fail};
-    shifted_less = {1'b0, shifted} - {1'b0, taken};
-    diff_pass_sum = {2'b00, shifted} - {2'b00, taken} - {2'b00, trial_pass};
-    diff_pass = {diff_pass_sum[REM_W] ^ shifted_less[REM_W], diff_pass_sum[REM_W-1:0]};
+    // Subtracting takes the complement here and its +1 in the free carry bit.
+    if (plus) addend = ~term_plus;
+    else if (minus) addend = term_minus;
+    else addend = '0;
+    majority = (sum[REM_W-2:0] & carry[REM_W-2:0]) | (sum[REM_W-2:0] & addend[REM_W-2:0]) |
+        (carry[REM_W-2:0] & addend[REM_W-2:0]);
+    out.sum = sum ^ carry ^ addend;
+    out.carry = {majority, plus};
 
-    first = !diff[REM_W];
-    second = first ? !diff_pass[REM_W] : !diff_fail[REM_W];
-    if (first) rem = second ? diff_pass[REM_W-1:0] : shifted_less[REM_W-1:0];
-    else rem = second ? diff_fail[REM_W-1:0] : shifted;
-
-    out.radicand = in.radicand << 4;
-    out.root = {in.root[ROOT_W-3:0], first, second};
-    out.rem = is_sqrt ? rem : {rem[REM_W-2:0], 1'b0};
+    if (plus) begin
+      out.root = in.root | digit;
+      out.root_minus = in.root;
+    end else if (minus) begin
+      out.root = in.root_minus | digit;
+      out.root_minus = in.root_minus;
+    end else begin
+      out.root = in.root;
+      out.root_minus = in.root_minus | digit;
+    end
     return out;
   endfunction
 
+  // Whether a + b is zero, without a carry chain: every carry must equal a ^ b, and the carry
+  // out of a bit whose sum is zero is a | b.
+  function automatic logic sum_is_zero(input logic [REM_W-1:0] a, input logic [REM_W-1:0] b);
+    return (a ^ b) == {(a | b) << 1};
+  endfunction
+
+  logic [REM_W-1:0] divisor;
   step_t step_in;
+  step_t step_mid;
   step_t step_out;
 
-  assign step_in  = '{rem: rem_q, root: root_q, radicand: radicand_q};
-  assign step_out = recur2(step_in, sqrt_q, mant_b_q);
+  assign divisor = REM_W'({mant_b_q, 2'b00});
+  assign step_in = '{sum: rem_sum_q, carry: rem_carry_q, root: root_q, root_minus: root_minus_q};
+  assign step_mid = srt_step(step_in, position_q, sqrt_q, divisor);
+  assign step_out = srt_step(step_mid, position_q >> 1, sqrt_q, divisor);
+
+  // REMAINDER SIGN
+  // A negative final remainder takes the root one unit down and the remainder back up by the
+  // divisor, or by 2S - 2^-26 for square root. Only the sign needs a carry chain.
+  logic [REM_W-1:0] remainder;
+  logic [REM_W-1:0] correction;
+  logic [REM_W-1:0] corrected_sum;
+  logic [REM_W-1:0] corrected_carry;
+  logic negative;
+  logic exact;
+  logic exact_corrected;
+
+  always_comb begin
+    remainder = rem_sum_q + rem_carry_q;
+    negative = remainder[REM_W-1];
+    correction = sqrt_q ? REM_W'({root_minus_q, 1'b1}) : divisor;
+    corrected_sum = rem_sum_q ^ rem_carry_q ^ correction;
+    corrected_carry = {(rem_sum_q & rem_carry_q) | (rem_sum_q & correction) |
+                       (rem_carry_q & correction)} << 1;
+    exact = sum_is_zero(rem_sum_q, rem_carry_q);
+    exact_corrected = sum_is_zero(corrected_sum, corrected_carry);
+  end
 
   // SETUP
   logic [4:0] zeros_a;
@@ -173,18 +209,19 @@ module sct_sfu_divsqrt
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q <= STATE_IDLE;
-      count_q <= '0;
+      position_q <= '0;
     end else begin
       unique case (state_q)
         STATE_IDLE: if (start_i) state_q <= STATE_NORM;
         STATE_NORM: begin
           state_q <= STATE_ITER;
-          count_q <= COUNT_W'(CYCLES - 1);
+          position_q <= ROOT_W'(1) << (ROOT_W - 1);
         end
         STATE_ITER: begin
-          count_q <= count_q - 1'b1;
-          if (count_q == '0) state_q <= STATE_ROUND;
+          position_q <= position_q >> 2;
+          if (position_q[1]) state_q <= STATE_RESOLVE;
         end
+        STATE_RESOLVE: state_q <= STATE_ROUND;
         STATE_ROUND: state_q <= STATE_DONE;
         STATE_DONE: if (ack_i) state_q <= STATE_IDLE;
         default: state_q <= STATE_IDLE;
@@ -205,22 +242,36 @@ module sct_sfu_divsqrt
       exp_a_q <= sexp_t'(exponent(a_i)) - sexp_t'(BIAS) - sexp_t'(zeros_a);
       exp_b_q <= sexp_t'(exponent(b_i)) - sexp_t'(BIAS) - sexp_t'(zeros_b);
     end
+
+    // Square root starts from x = m / 4 or m / 2, in [1/4, 1), and division from w = a / 2
+    // against d = b, with significands read as fractions in [1/2, 1) and a doubled where it is
+    // below b.
     if (state_q == STATE_NORM) begin
-      root_q <= '0;
       if (sqrt_q) begin
-        rem_q <= '0;
-        radicand_q <= RADICAND_W'(mant_a_q) << (ROOT_W + 1 + 32'(exp_odd));
+        rem_sum_q <= REM_W'(mant_a_q) << (1 + 32'(exp_odd));
+        rem_carry_q <= MINUS_ONE;
+        root_q <= ONE;
+        root_minus_q <= '0;
         biased_q <= ((exp_a_q - sexp_t'(exp_odd)) >>> 1) + sexp_t'(BIAS);
       end else begin
-        rem_q <= divisor_larger ? REM_W'({mant_a_q, 1'b0}) : REM_W'(mant_a_q);
-        radicand_q <= '0;
+        rem_sum_q <= divisor_larger ? REM_W'({mant_a_q, 2'b00}) : REM_W'({mant_a_q, 1'b0});
+        rem_carry_q <= '0;
+        root_q <= '0;
+        root_minus_q <= ONE;
         biased_q <= exp_a_q - exp_b_q - sexp_t'(divisor_larger) + sexp_t'(BIAS);
       end
     end
+
     if (state_q == STATE_ITER) begin
-      rem_q <= step_out.rem;
+      rem_sum_q <= step_out.sum;
+      rem_carry_q <= step_out.carry;
       root_q <= step_out.root;
-      radicand_q <= step_out.radicand;
+      root_minus_q <= step_out.root_minus;
+    end
+
+    if (state_q == STATE_RESOLVE) begin
+      root_q <= negative ? root_minus_q : root_q;
+      sticky_q <= negative ? !exact_corrected : !exact;
     end
   end
 
@@ -234,8 +285,8 @@ module sct_sfu_divsqrt
   logic carry_to_normal;
 
   always_comb begin
-    sig = {root_q, (SIG_W - ROOT_W)'(0)};
-    sig_sticky = rem_q != '0;
+    sig = {root_q[ROOT_W-1:0], (SIG_W - ROOT_W)'(0)};
+    sig_sticky = sticky_q;
     denormal = denormalize(biased_q, sig, sig_sticky);
     carry_to_normal = (biased_q == '0) && (&sig[SIG_W-1:SIG_LSB]) && round_up(
         rm_q, sign_q, sig[SIG_LSB], sig[SIG_LSB-1], sig_sticky || (sig[SIG_LSB-2:0] != '0));
