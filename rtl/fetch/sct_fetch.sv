@@ -207,6 +207,8 @@ module sct_fetch
   logic s3_valid_q;
   warp_id_t s3_warp_q;
   word_t s3_pc_q;
+  word_t s3_pc_one_q;  // PC + 4
+  word_t s3_pc_two_q;  // PC + 8
   epoch_t s3_epoch_q;
   uop_t wr_uop[2];
   logic wr_second;  // the packet holds a second instruction
@@ -220,6 +222,8 @@ module sct_fetch
     if (s2_valid_q) begin
       s3_warp_q <= s2_warp_q;
       s3_pc_q <= s2_pc_q;
+      s3_pc_one_q <= s2_pc_q + 32'd4;
+      s3_pc_two_q <= s2_pc_q + 32'd8;
       s3_epoch_q <= s2_epoch_q;
       wr_uop[0] <= s2_fault_q ? fault_uop : dec_uop[0];
       wr_uop[1] <= dec_uop[1];
@@ -301,7 +305,8 @@ module sct_fetch
 
   always_ff @(posedge clk_i) begin
     if (lookup_wait) wait_id_q[s1_warp_q] <= lookup_wait_id;
-    if (wr_live) pc_q[s3_warp_q] <= s3_pc_q + word_t'({wr_take, 2'b00});
+    // Both next PCs are added a stage early, because wr_take waits on the scheduler's pop.
+    if (wr_live) pc_q[s3_warp_q] <= (wr_take == 2'd2) ? s3_pc_two_q : s3_pc_one_q;
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (redirect_hit[w]) begin
         pc_q[w]   <= redirect_pc[w];
@@ -317,9 +322,10 @@ module sct_fetch
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       wr_entry[i].uop  = wr_uop[i];
-      wr_entry[i].pc   = s3_pc_q + word_t'(4 * i);
       wr_entry[i].mask = mask_q[s3_warp_q];
     end
+    wr_entry[0].pc = s3_pc_q;
+    wr_entry[1].pc = s3_pc_one_q;
   end
 
   logic [NUM_WARPS-1:0] buf_write;
