@@ -1,8 +1,9 @@
-// One level of the lowest-PC tree used by group selection.
+// One level of the lowest-PC tree used by group selection, over groups of GROUP nodes.
 module sct_converge_level #(
     parameter  int unsigned THREADS   = 32,
     parameter  int unsigned NODES_IN  = 32,
-    localparam int unsigned NODES_OUT = NODES_IN / 2
+    parameter  int unsigned GROUP     = 2,
+    localparam int unsigned NODES_OUT = NODES_IN / GROUP
 ) (
     input  logic [ NODES_IN-1:0]       valid_i,
     input  logic [ NODES_IN-1:0][31:0] pc_i,
@@ -14,25 +15,41 @@ module sct_converge_level #(
 
   localparam int unsigned SPAN = THREADS / NODES_IN;  // lanes under one input node
 
-  logic [NODES_OUT-1:0] keep_low;
-  logic [NODES_OUT-1:0] keep_high;
+  logic [NODES_IN-1:0] keep;
 
-  // PAIRWISE MINIMUM
+  // LOWEST PC OF EACH GROUP
+  // Every pair of a group is compared at once, so a group of four costs one compare in series
+  // and not two. The kept nodes hold equal PCs, so the OR of the kept PCs is their PC.
   for (genvar n = 0; n < NODES_OUT; n++) begin : g_node
-    assign keep_low[n] = valid_i[2*n] && (!valid_i[2*n+1] || pc_i[2*n] <= pc_i[2*n+1]);
-    assign keep_high[n] = valid_i[2*n+1] && (!valid_i[2*n] || pc_i[2*n+1] <= pc_i[2*n]);
-    assign valid_o[n] = valid_i[2*n] || valid_i[2*n+1];
-    assign pc_o[n] = keep_low[n] ? pc_i[2*n] : pc_i[2*n+1];
+    for (genvar i = 0; i < GROUP; i++) begin : g_member
+      localparam int unsigned NODE = n * GROUP + i;
+
+      logic [GROUP-1:0] not_above;  // at or below member j, or member j empty
+
+      for (genvar j = 0; j < GROUP; j++) begin : g_other
+        if (j == i) begin : g_self
+          assign not_above[j] = 1'b1;
+        end else begin : g_pair
+          assign not_above[j] = !valid_i[n*GROUP+j] || (pc_i[NODE] <= pc_i[n*GROUP+j]);
+        end
+      end
+
+      assign keep[NODE] = valid_i[NODE] && (&not_above);
+    end
+
+    always_comb begin
+      pc_o[n] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        if (keep[n*GROUP+i]) pc_o[n] = pc_o[n] | pc_i[n*GROUP+i];
+      end
+    end
+
+    assign valid_o[n] = |valid_i[n*GROUP+:GROUP];
   end
 
   // LANES AT THE MINIMUM
   for (genvar lane = 0; lane < THREADS; lane++) begin : g_lane
-    localparam int unsigned NODE = lane / SPAN;
-    if (NODE % 2 == 0) begin : g_low
-      assign mask_o[lane] = mask_i[lane] && keep_low[NODE/2];
-    end else begin : g_high
-      assign mask_o[lane] = mask_i[lane] && keep_high[NODE/2];
-    end
+    assign mask_o[lane] = mask_i[lane] && keep[lane/SPAN];
   end
 
 endmodule

@@ -60,46 +60,43 @@ module sct_converge_select #(
   logic [THREADS-1:0]       s3_mask_q;
 
   // TREE LEVELS
-  for (genvar k = 1; k <= LEVELS; k++) begin : g_level
-    localparam int unsigned NODES = THREADS >> (k - 1);
+  // Each stage takes its levels as one level of wider groups, so no stage holds two compares in
+  // series.
+  localparam int unsigned GROUP2 = 1 << (END2 - END1);
+  localparam int unsigned GROUP3 = 1 << (LEVELS - END2);
 
-    logic [        NODES-1:0]       in_node;
-    logic [        NODES-1:0][31:0] in_pc;
-    logic [      THREADS-1:0]       in_mask;
-    logic [(NODES / 2) - 1:0]       out_node;
-    logic [(NODES / 2) - 1:0][31:0] out_pc;
-    logic [      THREADS-1:0]       out_mask;
+  logic [NODES1-1:0]       level1_node;
+  logic [NODES1-1:0][31:0] level1_pc;
+  logic [THREADS-1:0]      level1_mask;
+  logic [NODES2-1:0]       level2_node;
+  logic [NODES2-1:0][31:0] level2_pc;
+  logic [THREADS-1:0]      level2_mask;
 
-    if (k == 1) begin : g_from_lanes
-      assign in_node = in_cand_i;
-      assign in_pc   = in_pc_i;
-      assign in_mask = in_cand_i;
-    end else if (k - 1 == END1) begin : g_from_s1
-      assign in_node = s1_node_q;
-      assign in_pc   = s1_pc_q;
-      assign in_mask = s1_mask_q;
-    end else if (k - 1 == END2) begin : g_from_s2
-      assign in_node = s2_node_q;
-      assign in_pc   = s2_pc_q;
-      assign in_mask = s2_mask_q;
-    end else begin : g_chain
-      assign in_node = g_level[k-1].out_node;
-      assign in_pc   = g_level[k-1].out_pc;
-      assign in_mask = g_level[k-1].out_mask;
-    end
+  sct_converge_level #(
+      .THREADS (THREADS),
+      .NODES_IN(THREADS),
+      .GROUP   (1 << END1)
+  ) u_level1 (
+      .valid_i(in_cand_i),
+      .pc_i   (in_pc_i),
+      .mask_i (in_cand_i),
+      .valid_o(level1_node),
+      .pc_o   (level1_pc),
+      .mask_o (level1_mask)
+  );
 
-    sct_converge_level #(
-        .THREADS (THREADS),
-        .NODES_IN(NODES)
-    ) u_level (
-        .valid_i(in_node),
-        .pc_i   (in_pc),
-        .mask_i (in_mask),
-        .valid_o(out_node),
-        .pc_o   (out_pc),
-        .mask_o (out_mask)
-    );
-  end
+  sct_converge_level #(
+      .THREADS (THREADS),
+      .NODES_IN(NODES1),
+      .GROUP   (GROUP2)
+  ) u_level2 (
+      .valid_i(s1_node_q),
+      .pc_i   (s1_pc_q),
+      .mask_i (s1_mask_q),
+      .valid_o(level2_node),
+      .pc_o   (level2_pc),
+      .mask_o (level2_mask)
+  );
 
   // PIPELINE
   always_ff @(posedge clk_i) begin
@@ -117,15 +114,15 @@ module sct_converge_select #(
   always_ff @(posedge clk_i) begin
     s1_warp_q       <= in_warp_i;
     s1_from_yield_q <= in_from_yield_i;
-    s1_node_q       <= g_level[END1].out_node;
-    s1_pc_q         <= g_level[END1].out_pc;
-    s1_mask_q       <= g_level[END1].out_mask;
+    s1_node_q       <= level1_node;
+    s1_pc_q         <= level1_pc;
+    s1_mask_q       <= level1_mask;
 
     s2_warp_q       <= s1_warp_q;
     s2_from_yield_q <= s1_from_yield_q;
-    s2_node_q       <= g_level[END2].out_node;
-    s2_pc_q         <= g_level[END2].out_pc;
-    s2_mask_q       <= g_level[END2].out_mask;
+    s2_node_q       <= level2_node;
+    s2_pc_q         <= level2_pc;
+    s2_mask_q       <= level2_mask;
 
     s3_warp_q       <= s2_warp_q;
     s3_from_yield_q <= s2_from_yield_q;
@@ -138,10 +135,27 @@ module sct_converge_select #(
       s3_mask_q <= s2_mask_q;
     end
   end else begin : g_last_levels
+    logic        level3_node;
+    logic [31:0] level3_pc;
+    logic [THREADS-1:0] level3_mask;
+
+    sct_converge_level #(
+        .THREADS (THREADS),
+        .NODES_IN(NODES2),
+        .GROUP   (GROUP3)
+    ) u_level3 (
+        .valid_i(s2_node_q),
+        .pc_i   (s2_pc_q),
+        .mask_i (s2_mask_q),
+        .valid_o(level3_node),
+        .pc_o   (level3_pc),
+        .mask_o (level3_mask)
+    );
+
     always_ff @(posedge clk_i) begin
-      s3_node_q <= g_level[LEVELS].out_node[0];
-      s3_pc_q   <= g_level[LEVELS].out_pc[0];
-      s3_mask_q <= g_level[LEVELS].out_mask;
+      s3_node_q <= level3_node;
+      s3_pc_q   <= level3_pc;
+      s3_mask_q <= level3_mask;
     end
   end
 
