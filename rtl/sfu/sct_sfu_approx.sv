@@ -30,7 +30,8 @@ module sct_sfu_approx
   localparam int unsigned DX_HI_W = DX_W - DX_LO_W;
   localparam int unsigned DQ_LO_W = DQ_W;  // square bits of the low quadratic product
   localparam int unsigned TURN_K_W = PROD_W - MANT_W;
-  localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the low turns product
+  localparam int unsigned TURN_K_LO_W = 17;  // constant bits of the middle and low turns products
+  localparam int unsigned TURN_K_LOW_W = 9;  // constant bits of the low turns product
   localparam int unsigned POLY_PIECE_W = 11;  // polynomial bits of the low and middle log2 products
   localparam int unsigned LOG_T_W = 25;  // m - 1 with 24 fraction bits
   localparam int unsigned LOG_FRAC = 55;  // fraction bits of the log2 sum
@@ -171,7 +172,8 @@ module sct_sfu_approx
   sexp_t s1_exp_q;
   sexp_t s1_raw_exp_q;
   logic [PROD_W-TURN_K_LO_W-1:0] s1_turn_high_q;
-  logic [MANT_W+TURN_K_LO_W-1:0] s1_turn_low_q;
+  logic [MANT_W+TURN_K_LO_W-TURN_K_LOW_W-1:0] s1_turn_mid_q;
+  logic [MANT_W+TURN_K_LOW_W-1:0] s1_turn_low_q;
   logic [FIX_W-1:0] s1_fixed_q;
 
   always_ff @(posedge clk_i) begin
@@ -186,7 +188,8 @@ module sct_sfu_approx
       s1_exp_q <= norm_exp;
       s1_raw_exp_q <= raw_exp;
       s1_turn_high_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_W-1:TURN_K_LO_W];
-      s1_turn_low_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_LO_W-1:0];
+      s1_turn_mid_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_LO_W-1:TURN_K_LOW_W];
+      s1_turn_low_q <= raw_mant * TURNS_PER_RADIAN[TURN_K_LOW_W-1:0];
       s1_fixed_q <= exp2_fixed;
     end
   end
@@ -198,7 +201,8 @@ module sct_sfu_approx
   logic signed [FIX_W:0] exp2_signed;
 
   always_comb begin
-    turn_product = (PROD_W'(s1_turn_high_q) << TURN_K_LO_W) + PROD_W'(s1_turn_low_q);
+    turn_product = (PROD_W'(s1_turn_high_q) << TURN_K_LO_W) +
+        (PROD_W'(s1_turn_mid_q) << TURN_K_LOW_W) + PROD_W'(s1_turn_low_q);
     turn_shift   = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
     if (turn_shift >= sexp_t'(TURN_W)) turns = '0;
     else if (turn_shift >= 0) turns = TURN_W'(turn_product << turn_shift);
