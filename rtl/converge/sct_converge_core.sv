@@ -192,7 +192,10 @@ module sct_converge_core
   // RESOLVE
   widx_t xw;
   mask_t x_group;
-  mask_t x_others;
+  logic [WARPS-1:0] limit_near;  // one more taken backward branch reaches the limit
+  logic [WARPS-1:0] others_waiting;  // ready or yielded threads outside the group
+  logic [WARPS-1:0] exit_finishes;
+  count_t limit_less_one;
   mask_t x_exited;
   mask_t x_cb_wait;
   mask_t x_part;
@@ -219,7 +222,6 @@ module sct_converge_core
 
   assign xw = x_warp_q;
   assign x_group = x_group_q;
-  assign x_others = ready_q[xw] | yielded_q[xw];
   assign x_exited = exited_q[xw];
   assign x_cb_wait = cb_wait_q[xw];
   assign x_part = part_q[xw][x_barrier_q];
@@ -235,9 +237,20 @@ module sct_converge_core
     x_backward = |(x_back_q & x_group);
   end
 
+  // PER-WARP CHECKS
+  // The limit, waiting and finish checks are formed for every warp, so that x_warp_q selects
+  // one bit of each and not the counts and masks behind them. A saturated count still hits.
   assign x_count_inc = (backward_q[xw] == '1) ? backward_q[xw] : backward_q[xw] + count_t'(1);
   assign x_limit = (yield_limit_i == '0) ? count_t'(1) : yield_limit_i;
-  assign x_limit_hit = x_backward && x_count_inc >= x_limit && x_others != '0;
+  assign limit_less_one = x_limit - count_t'(1);
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_warp_check
+    assign limit_near[w] = backward_q[w] >= limit_less_one;
+    assign others_waiting[w] = (ready_q[w] | yielded_q[w]) != '0;
+    assign exit_finishes[w] = (exited_q[w] | x_group) == launch_q[w];
+  end
+
+  assign x_limit_hit = x_backward && limit_near[xw] && others_waiting[xw];
 
   assign x_arrive_new = x_arrive | x_group;
   assign x_wait_release = (x_part & ~x_exited & ~x_arrive_new) == '0;
@@ -250,7 +263,7 @@ module sct_converge_core
       if (x_exit_release[b]) x_unblock = x_unblock | (arrive_q[xw][b] & x_cb_wait);
     end
   end
-  assign x_finish = x_exit_exited == launch_q[xw];
+  assign x_finish = exit_finishes[xw];
 
   always_comb begin
     x_fate = FATE_CONTINUE;
