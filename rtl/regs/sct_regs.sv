@@ -180,12 +180,20 @@ module sct_regs
   end
 
   // COUNTERS
+  // Each counter keeps its next value ready, so that a late event from the memory units only
+  // selects it and does not ripple through the increment.
   logic [31:0] counter_q[NUM_COUNTERS];
+  logic [31:0] counter_next_q[NUM_COUNTERS];  // counter_q + 1
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (!rst_ni || clear_q) counter_q[i] <= '0;
-      else if (event_strobe[i]) counter_q[i] <= counter_q[i] + 32'd1;
+      if (!rst_ni || clear_q) begin
+        counter_q[i] <= '0;
+        counter_next_q[i] <= 32'd1;
+      end else if (event_strobe[i]) begin
+        counter_q[i] <= counter_next_q[i];
+        counter_next_q[i] <= counter_next_q[i] + 32'd1;
+      end
     end
   end
 
