@@ -118,3 +118,29 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
        and DECERR on loads and stores; a fence behind misses
      - L1D unit testbench, ``mshr_full``, ``wtrack_full``, ``gather_err``, ``load_decerr``,
        ``store_slverr``, ``store_err``, ``dr01``
+
+Planted bugs
+------------
+
+The faults below are deliberate test bugs. Each is applied to a copy of the tree outside the
+repository, never to the RTL that ships, and the named test is run on the copy to see whether
+it catches the fault. A build error or a wall-clock time-out would not count as a catch; the
+testbench's cycle watchdog or cycle limit does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Test and build
+     - Result
+   * - The scheduler's divide turn is removed, so any warp may take a free divide credit
+       (``div_ok`` is ``div_free`` alone). The checker's turn assertions (``a_div_turn``,
+       ``a_div_from_waiting``) are removed from the copy as well, so that only the kernel can
+       catch the fault.
+     - ``div_turn_lock``, Small
+     - Not caught: the test passes in 27,236 cycles (33,109 without the fault), far below its
+       limit of 150,000
+   * - The same fault
+     - ``div_turn_lock_shared``, Small
+     - Not caught: the test passes in 26,477 cycles (33,338 without the fault), against the
+       same limit
