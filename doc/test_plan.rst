@@ -118,3 +118,28 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
        and DECERR on loads and stores; a fence behind misses
      - L1D unit testbench, ``mshr_full``, ``wtrack_full``, ``gather_err``, ``load_decerr``,
        ``store_slverr``, ``store_err``, ``dr01``
+
+Aborts and wake-ups
+-------------------
+
+A store or load refused for an L1D resource waits in the replay queue and is woken by a count of
+freed entries. These kernels abort a CTA while waiters of another CTA are queued with its own,
+and expect the other CTA to complete with the model's memory. Each kernel fails unless the APB
+replay counters, and where named the retire trace, show the refusals it is written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Stores of two CTAs refused for a full write tracker (write latency 1000), and one CTA
+       aborted by an ECALL at eight points of its wake-ups, while a woken store of it to a line
+       with a load miss in flight is refused for order
+     - ``abort_wake`` (REPLAY_WTRACK, REPLAY_ORDER and a replay of the store to the missing
+       line), ``abort_wake_large`` (REPLAY_WTRACK only, because its store to the missing line is
+       accepted at its first pass)
+
+The kernels do not check which entries the aborts drop. With the LSU's wake and drop strobes
+printed, one run of ``abort_wake`` (seed 501) showed three entries woken by a write response
+and dropped before their replay, and five woken stores refused for order and then dropped. The
+Large variant was not looked at in this way.
