@@ -139,7 +139,11 @@ replay counters, and where named the retire trace, show the refusals it is writt
        line), ``abort_wake_large`` (REPLAY_WTRACK only, because its store to the missing line is
        accepted at its first pass)
 
-The kernels do not check which entries the aborts drop. With the LSU's wake and drop strobes
-printed, one run of ``abort_wake`` (seed 501) showed three entries woken by a write response
-and dropped before their replay, and five woken stores refused for order and then dropped. The
-Large variant was not looked at in this way.
+The kernels do not check which entries the aborts drop. We printed the LSU's wake and drop
+strobes in a few runs to see it:
+
+- ``abort_wake``, seed 501: three entries woken by a write response and dropped before their
+  replay, and five woken stores refused for order and then dropped;
+- ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
+  dropped before their replay, four and four woken stores refused for order and then dropped;
+- ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.
