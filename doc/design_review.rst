@@ -518,8 +518,11 @@ not exist yet says so.
      - A woken replay that is dropped, or whose request is decided without taking the resource
        it was woken for, gives its wake back in the next cycle's count. Found by the
        cycle-by-cycle protocol model, whose rule this is.
-     - Not covered by a top-level test (two CTAs storing to full write tracker with a trap swept
-       over the wake-up). Listed as a known issue.
+     - Top-level test ``abort_wake`` (both builds): two CTAs whose stores wait for the write
+       tracker, with a trap of one swept over the wake-ups, so that woken entries and woken
+       replays refused for order are dropped. A lost wake cannot hang the other CTA at 48
+       tracker entries, so the test finds a fault of the give-back only through the checkers
+       and the model (weakness wake-give-back).
    * - DR-60
      - An atomic writes word V of bank 0 in the data stage while the next load has lane 0 on
        another word of bank 0 and lane 1 in bank 1, with a third instruction waiting. Judged from

@@ -233,3 +233,32 @@ testbench's cycle watchdog or cycle limit does.
      - ``div_turn_lock_shared``, Small
      - Not caught: the test passes in 26,477 cycles (33,338 without the fault), against the
        same limit
+
+Aborts and wake-ups
+-------------------
+
+A store or load refused for an L1D resource waits in the replay queue and is woken by a count of
+freed entries. These kernels abort a CTA while waiters of another CTA are queued with its own,
+and expect the other CTA to complete with the model's memory. Each kernel fails unless the APB
+replay counters, and where named the retire trace, show the refusals it is written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Stores of two CTAs refused for a full write tracker (write latency 1000), and one CTA
+       aborted by an ECALL at eight points of its wake-ups, while a woken store of it to a line
+       with a load miss in flight is refused for order
+     - ``abort_wake`` (REPLAY_WTRACK, REPLAY_ORDER and a replay of the store to the missing
+       line), ``abort_wake_large`` (REPLAY_WTRACK only, because its store to the missing line is
+       accepted at its first pass)
+
+The kernels do not check which entries the aborts drop. We printed the LSU's wake and drop
+strobes in a few runs to see it:
+
+- ``abort_wake``, seed 501: three entries woken by a write response and dropped before their
+  replay, and five woken stores refused for order and then dropped;
+- ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
+  dropped before their replay, four and four woken stores refused for order and then dropped;
+- ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.
