@@ -772,8 +772,9 @@ Copy bandwidth
 --------------
 
 The copy kernel of ``make test`` (``copy`` on Small, ``copy_large`` on Large) moves 128 KB per
-CTA at 128-cycle read latency. The counters below were read at the end of those runs. The
-window is the span from the first to the last R beat.
+CTA at 128-cycle read latency. A second kernel (``copy_pipelined`` and ``copy_pipelined_large``)
+moves the same data with the same lines and CTAs. The counters below were read at the end of
+those runs. The window is the span from the first to the last R beat.
 
 .. list-table::
    :header-rows: 1
@@ -781,30 +782,48 @@ window is the span from the first to the last R beat.
    * - Figure
      - Small (``copy``)
      - Large (``copy_large``)
+     - Small (``copy_pipelined``)
+     - Large (``copy_pipelined_large``)
    * - AXI read data, share of 32 B/cycle
      - 75.8%
      - 88.5%
+     - 78.1%
+     - 89.1%
    * - Window, cycles
      - 5,412
      - 18,529
+     - 5,255
+     - 18,396
    * - REPLAY_MSHR, REPLAY_WTRACK, REPLAY_ORDER
      - 0, 0, 0
      - 1,540, 0, 0
+     - 0, 0, 0
+     - 1,043, 0, 0
    * - REPLAY_BEHIND
      - 0
      - 590
+     - 0
+     - 489
    * - MSHR_FULL, cycles
      - 2,881
      - 12,982
+     - 1,717
+     - 13,140
    * - MISS_QUEUED, cycles
      - 3,464
      - 16,612
+     - 1,273
+     - 17,036
    * - STALL_SB, cycles (partition 0, 1)
      - 1,121
      - 227, 222
+     - 434
+     - 469, 280
    * - STALL_EMPTY, cycles (partition 0, 1)
      - 197
      - 171, 142
+     - 151
+     - 147, 155
 
 Both miss the 90% target of the requirements:
 
@@ -821,6 +840,16 @@ Both miss the 90% target of the requirements:
   the 142 that 90% allows, and an MSHR stays free for one cycle between its last beat and the
   next allocation. The 32 warps keep more loads than the 48 allocation units, so 1,540 misses
   are refused and 590 instructions are refused behind them.
+
+The second kernel is written for the six-entry scoreboard. Each warp keeps six loads in flight
+in six registers that rotate: a register is stored and then loaded with the line six ahead, so
+a store waits only for the oldest load. It still misses the target on both builds:
+
+- On Small it gains 2.3 points and stalls on the scoreboard in 434 cycles instead of 1,121.
+  Nothing is refused, yet the MSHRs are all busy in only a third of the window. We have not
+  isolated the cause.
+- On Large it gains 0.6 points. The miss queue holds a miss in 93% of the window, and each MSHR
+  is allocated again about every 144 cycles, so the MSHR round is still the limit.
 
 Writeback and retire classes
 ----------------------------

@@ -1,0 +1,2 @@
+#define COPY_CTAS 4
+#include "copy_pipelined.S"
