@@ -294,9 +294,23 @@ module sct_fma_half
     end
   end
 
+  // Addend alignment
+  // The addend is shifted in stage 1, beside the multiplier, so that stage 2 holds only the
+  // add and the borrow select.
+  logic [HALF_SIG_W-1:0] sig_c;
+  logic [ALIGN_W-1:0] aligned_wide;
+  logic [FIELD_W-1:0] addend_field;
+
+  always_comb begin
+    sig_c = (kind == KIND_CVT) ? '0 : op_ac.sig;
+    aligned_wide = {sig_c, (ALIGN_W - HALF_SIG_W)'(0)} >> align_shift;
+    addend_field = '0;
+    addend_field[ADD_LSB+HALF_SIG_W-1:1] = aligned_wide[ALIGN_W-1-:(ADD_LSB+HALF_SIG_W-1)];
+    addend_field[0] = |aligned_wide[ALIGN_W-ADD_LSB-HALF_SIG_W:0];
+  end
+
   logic [WIDE_SIG_W-1:0] s1_prod_q;
-  logic [HALF_SIG_W-1:0] s1_sig_c_q;
-  logic [SHIFT_W-1:0] s1_shift_q;
+  logic [FIELD_W-1:0] s1_addend_q;
   sexp_t s1_field_exp_q;
   logic s1_sign_prod_q;
   logic s1_sign_add_q;
@@ -309,8 +323,7 @@ module sct_fma_half
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       s1_prod_q <= prod_field;
-      s1_sig_c_q <= (kind == KIND_CVT) ? '0 : op_ac.sig;
-      s1_shift_q <= align_shift;
+      s1_addend_q <= addend_field;
       s1_field_exp_q <= field_exp;
       s1_sign_prod_q <= (kind == KIND_CVT) ? wide_i[31] : sign_prod;
       s1_sign_add_q <= (kind == KIND_CVT) ? wide_i[31] : sign_add;
@@ -322,11 +335,9 @@ module sct_fma_half
     end
   end
 
-  // STAGE 2: ALIGN THE ADDEND AND ADD
+  // STAGE 2: ADD
   // A subtraction forms both differences and keeps the one that does not borrow, so the sign
   // follows the larger operand and no complement step is needed afterwards.
-  logic [ALIGN_W-1:0] aligned_wide;
-  logic [FIELD_W-1:0] addend_field;
   logic [FIELD_W-1:0] prod_row;
   logic subtract;
   logic [FIELD_W:0] prod_minus_addend;
@@ -335,17 +346,13 @@ module sct_fma_half
   logic sign_result;
 
   always_comb begin
-    aligned_wide = {s1_sig_c_q, (ALIGN_W - HALF_SIG_W)'(0)} >> s1_shift_q;
-    addend_field = '0;
-    addend_field[ADD_LSB+HALF_SIG_W-1:1] = aligned_wide[ALIGN_W-1-:(ADD_LSB+HALF_SIG_W-1)];
-    addend_field[0] = |aligned_wide[ALIGN_W-ADD_LSB-HALF_SIG_W:0];
     prod_row = FIELD_W'({s1_prod_q, 1'b0});
 
     subtract = s1_sign_prod_q != s1_sign_add_q;
-    prod_minus_addend = {1'b0, prod_row} - {1'b0, addend_field};
-    addend_minus_prod = addend_field - prod_row;
+    prod_minus_addend = {1'b0, prod_row} - {1'b0, s1_addend_q};
+    addend_minus_prod = s1_addend_q - prod_row;
     if (!subtract) begin
-      magnitude   = prod_row + addend_field;
+      magnitude   = prod_row + s1_addend_q;
       sign_result = s1_sign_prod_q;
     end else if (!prod_minus_addend[FIELD_W]) begin
       magnitude   = prod_minus_addend[FIELD_W-1:0];
