@@ -75,7 +75,7 @@ module sct_sched
   inflight_t atomics_q[WARPS];
   mem_seq_t issue_seq_q[WARPS];  // number of the next memory instruction
   mem_seq_t accept_seq_q[WARPS];  // oldest unaccepted memory instruction
-  uop_t mem_uop_q[WARPS][MEM_SLOTS];
+  uop_t mem_uop[WARPS][MEM_SLOTS];  // read view of each warp's own array
   word_t mem_pc_q[WARPS][MEM_SLOTS];
   logic [WARPS-1:0] serial_q;
   logic [WARPS-1:0] trapped_q;
@@ -268,14 +268,14 @@ module sct_sched
       for (int m = 0; m < MEM_SLOTS; m++) begin
         logic [SOURCES-1:0] mem_reads;
         sources_t           mem_sources;
-        mem_sources = {mem_uop_q[l][m].rs3, mem_uop_q[l][m].rs2, mem_uop_q[l][m].rs1};
+        mem_sources = {mem_uop[l][m].rs3, mem_uop[l][m].rs2, mem_uop[l][m].rs1};
         mem_reads = reads_of(
-            mem_uop_q[l][m].rs1,
-            mem_uop_q[l][m].rs1_re,
-            mem_uop_q[l][m].rs2,
-            mem_uop_q[l][m].rs2_re,
-            mem_uop_q[l][m].rs3,
-            mem_uop_q[l][m].rs3_re
+            mem_uop[l][m].rs1,
+            mem_uop[l][m].rs1_re,
+            mem_uop[l][m].rs2,
+            mem_uop[l][m].rs2_re,
+            mem_uop[l][m].rs3,
+            mem_uop[l][m].rs3_re
         );
         for (int s = 0; s < SOURCES; s++) begin
           if (mem_open[m] && mem_reads[s] && writes && (mem_sources[s] == uop.rd))
@@ -391,7 +391,7 @@ module sct_sched
 
   assign new_entry = ibuf.head[new_warp];
   assign rq_pick_slot = rq_pick_seq[MEM_SLOT_W-1:0];
-  assign pick_uop = take_replay ? mem_uop_q[rq_pick_warp][rq_pick_slot] : new_entry.uop;
+  assign pick_uop = take_replay ? mem_uop[rq_pick_warp][rq_pick_slot] : new_entry.uop;
 
   assign ibuf.pop = take_new;
   assign ibuf.pop_warp = new_warp;
@@ -551,12 +551,21 @@ module sct_sched
       end
     end
 
+    // The micro-ops are kept per warp, because one array for all warps would pass the
+    // 4,096 bits above which an array goes behind the RAM wrapper, and the write-after-read
+    // check reads every entry in each cycle.
+    uop_t mem_uop_q[MEM_SLOTS];
+
+    for (genvar m = 0; m < MEM_SLOTS; m++) begin : g_slot
+      assign mem_uop[l][m] = mem_uop_q[m];
+    end
+
     always_ff @(posedge clk_i) begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
         if (sb_alloc[e]) sb_reg_q[l][e] <= new_entry.uop.rd;
       end
       if (new_here && (new_entry.uop.pipe == PIPE_LSU)) begin
-        mem_uop_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]] <= new_entry.uop;
+        mem_uop_q[issue_seq_q[l][MEM_SLOT_W-1:0]] <= new_entry.uop;
         mem_pc_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]]  <= new_entry.pc;
       end
     end
