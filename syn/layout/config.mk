@@ -25,9 +25,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# HOLD
+# TIMING REPAIR
+# The repair after clock tree synthesis runs in the hook, once the port delays follow the tree.
 # Hold is repaired with 20 ps in hand, and past the step's own cap on buffers, because shift
 # registers and macro inputs need many hold buffers at the fast corner.
+export SKIP_CTS_REPAIR_TIMING = 1
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(LAYOUT_DIR)hold.tcl
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One row per unit layout: cells, area, utilization, slack per corner, DRC, unrouted nets, equivalence."""
+"""One row per unit layout: cells, area, utilization, slack per corner, DRC, unrouted nets, hold buffers, equivalence."""
 import json
 import re
 import sys
@@ -8,6 +8,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CORNER_LINE = re.compile(r"^corner (\S+) setup (-?[\d.]+) hold (-?[\d.]+)$")
 UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
+HOLD_LINE = re.compile(r"^hold_buffers (\d+)$")
 
 
 class Missing(Exception):
@@ -53,8 +54,12 @@ def read_run(folder, unit):
         if match:
             row["unrouted"] = int(match[1])
             continue
+        match = HOLD_LINE.match(line)
+        if match:
+            row["hold"] = int(match[1])
+            continue
         raise Missing(f"6_corners.rpt line not understood: {line}")
-    for key in CORNERS + ("unrouted",):
+    for key in CORNERS + ("unrouted", "hold"):
         if key not in row:
             raise Missing(f"6_corners.rpt has no {key}")
 
@@ -71,7 +76,7 @@ def main():
     failed = False
     print(f"{'unit':<10}{'cells':>8}{'macros':>7}{'area um2':>10}{'util':>6}"
           f"{'WC setup':>10}{'WC hold':>9}{'BC setup':>10}{'BC hold':>9}"
-          f"{'DRC':>5}{'unrouted':>9}  equivalence  result")
+          f"{'DRC':>5}{'unrouted':>9}{'hold':>8}  equivalence  result")
     for unit in sys.argv[2:]:
         try:
             row = read_run(top / unit, unit)
@@ -86,7 +91,7 @@ def main():
         print(f"{unit:<10}{row['cells']:>8}{row['macros']:>7}{row['area']:>10.1f}{row['util']:>6.2f}"
               + "".join(f"{value:>10.1f}{hold:>9.1f}" for value, hold in
                         (row[corner] for corner in CORNERS))
-              + f"{row['drc']:>5}{row['unrouted']:>9}  {row['equivalence']:<11}  "
+              + f"{row['drc']:>5}{row['unrouted']:>9}{row['hold']:>8}  {row['equivalence']:<11}  "
               + ("pass" if good else "FAIL"))
     sys.exit(1 if failed else 0)
 
