@@ -95,6 +95,11 @@ pnr-%:
 	  UNIT=sct_$* UNIT_NETLIST=$(PNR_DIR)/$*/in/$(call pnr_top,$*).v WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-proof-$*
+
+# The proof alone proves a finished layout against the RTL as it now stands.
+pnr-proof-%:
+	@rm -f $(PNR_DIR)/$*/equivalence.rc
 	@cp $(PNR_DIR)/$*/flow/results/asap7/sct_$*/base/6_final.v $(PNR_DIR)/$*/in/routed.v
 	@cd rtl && $(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(ASAP7_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
 	  --ignore-assertions -o $(PNR_DIR)/$*/in/ref.v pkg/sct_cfg_small.sv -F sct_files.f -F sct_macros.f \
