@@ -71,11 +71,6 @@ MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
 # With the boxes file alone the synthesis stages name undefined cells, and eqcheck leaves them out.
 MACRO_LIBS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
-# A unit with a configuration in syn/layout (sct_<unit>_layout.sv) is laid out at the sizes that
-# it binds. The configuration is then the top of both the synthesis and the reference netlist.
-pnr_config = $(wildcard syn/layout/sct_$(1)_layout.sv)
-pnr_top = $(if $(call pnr_config,$(1)),sct_$(1)_layout,sct_$(1))
-
 .PHONY: pnr
 
 pnr:
@@ -88,11 +83,10 @@ pnr:
 pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/in
 	@echo "pnr sct_$*"
-	@$(GATESYN) -e "set argv {small $(PNR_DIR)/$*/in $(PNR_CORES) $(call pnr_top,$*)}" \
-	  $(foreach file,$(call pnr_config,$*),"read_rtl $(abspath $(file))") "source tools/synth.tcl" \
+	@$(GATESYN) tools/synth.tcl small $(PNR_DIR)/$*/in $(PNR_CORES) sct_$* \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -5 $(PNR_DIR)/$*/synth.log; exit 1; }
 	@MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
-	  UNIT=sct_$* UNIT_NETLIST=$(PNR_DIR)/$*/in/$(call pnr_top,$*).v WORK_HOME=$(PNR_DIR)/$*/flow \
+	  UNIT=sct_$* UNIT_NETLIST=$(PNR_DIR)/$*/in/sct_$*.v WORK_HOME=$(PNR_DIR)/$*/flow \
 	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-proof-$*
@@ -101,9 +95,8 @@ pnr-%:
 pnr-proof-%:
 	@rm -f $(PNR_DIR)/$*/equivalence.rc
 	@cp $(PNR_DIR)/$*/flow/results/asap7/sct_$*/base/6_final.v $(PNR_DIR)/$*/in/routed.v
-	@cd rtl && $(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(ASAP7_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
+	@cd rtl && $(GATESYN) ref --top sct_$* $(addprefix --lib ,$(ASAP7_LIBS)) $(addprefix --blackbox ,$(MACROS)) \
 	  --ignore-assertions -o $(PNR_DIR)/$*/in/ref.v pkg/sct_cfg_small.sv -F sct_files.f -F sct_macros.f \
-	  $(foreach file,$(call pnr_config,$*),$(abspath $(file))) \
 	  > $(PNR_DIR)/$*/ref.log 2>&1 || { tail -5 $(PNR_DIR)/$*/ref.log; exit 1; }
 	@{ echo "input_paths:"; \
 	   echo "  - 'in/ref.v'"; \
