@@ -19,15 +19,17 @@ Launch and abort (``sct_warp_ctl_if``)
   base register granule. Every unit that keeps per-warp state resets it for that slot in the
   same cycle: fetch empties the warp's buffer and waits for the first redirect, convergence
   sets every launched thread ready at the PC and sends the first redirect itself, the scheduler
-  clears scoreboard, holds, replay entry and fcsr, and the collector clears the warp's written
-  bits and records the base granule.
+  clears scoreboard, holds, memory sequence counts, replay entries and fcsr, the LSU clears the
+  warp's oldest-unaccepted count, wait record and hold, and the collector clears the warp's
+  written bits and records the base granule.
 - ``abort[w]`` rises when the warp's CTA takes its first trap and stays high until the slot is
-  launched again. While it is high the scheduler issues nothing for the warp, drops its replay
-  entry, and fetch stops fetching it. Instructions already past issue finish normally.
-- A dropped replay entry is announced to the LSU on ``drop[l]``. Its remaining lanes are never
-  replayed, and the LSU sends the instruction's final writeback once the lines it has already
-  accepted are done. The instruction therefore retires once, and only after nothing of it can
-  still write a register.
+  launched again. While it is high the scheduler issues nothing for the warp, drops every replay
+  entry of the warp, and fetch stops fetching it. Instructions already past issue go on to the
+  LSU. Those that are accepted finish normally, and those that are refused are dropped.
+- Dropped replay entries are announced to the LSU on ``drop[l][m]``, which names each entry of
+  warp l dropped in that cycle by its number modulo 4. Their remaining lanes are never replayed, and the LSU sends each
+  instruction's final writeback once the lines it has already accepted are done. The
+  instruction therefore retires once, and only after nothing of it can still write a register.
 - Every unit reports a trap no later than the retirement of the trapping instruction. Dispatch
   frees a CTA only after every warp has been seen idle in three consecutive cycles, and for a
   trap at least three cycles after abort rises.
@@ -88,7 +90,8 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   empty warp.
 - The scheduler chooses a free collector unit (it tracks them itself: a unit is busy from issue
   until its ``collected`` strobe) and issues the instruction with its group mask (for a replay,
-  the lanes still to do, with ``replay`` set), PC and the warp's fcsr. The collector accepts every
+  the lanes still to do, with ``replay`` set), PC, the warp's fcsr and, for a memory
+  instruction, its sequence number ``seq``. The collector accepts every
   issue.
 - A divide (DIV, DIVU, REM, REMU) also needs a divide credit. The scheduler keeps one count per
   partition of the divides it has issued that the divider has not yet started, and issues a
@@ -137,10 +140,14 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   complete unit when none is above, and after reset the lowest. A complete unit is therefore
   moved after at most 3 moves of other units into the same staging register. The bound counts
   moves, so the cycles in which the pipe keeps its staging register full come on top.
-- The picks do not follow issue order, so a younger instruction of a warp can reach its pipe
-  before an older one. This is safe because the scoreboard orders register use, a warp has at
-  most one memory instruction between issue and acceptance, FENCE and CSR instructions are
-  issued alone, and fetch halts a warp after a control instruction.
+- The LSU staging register is the exception to the pick rule. An LSU unit takes part in the pick
+  only if no other unit holds an older memory instruction of the same warp (by the sequence
+  number, see Memory instructions), so a warp's memory instructions enter the LSU in issue
+  order. A unit held back this way does not move the turn.
+- The other picks do not follow issue order, so a younger instruction of a warp can reach its
+  pipe before an older one. This is safe because the scoreboard orders register use, memory
+  instructions are ordered as above, FENCE and CSR instructions are issued alone, and fetch
+  halts a warp after a control instruction.
 - A pipe returns one ``sct_wb_if`` transfer with ``last`` set per instruction, with all 32 lanes
   joined; the LSU may send several per-line writebacks first, each with ``last`` clear. An
   instruction without a register result (``rd_we`` clear, or rd = x0) still sends one transfer
@@ -273,9 +280,11 @@ gathered in a warp-wide result register, and every instruction sends one writeba
   issues. An instruction whose only active group is group 7 therefore offers its writeback 18
   cycles after its beat 1 is accepted, and one with all 32 lanes active 24 cycles after.
 - Divide and square root use four recurrence units, one per lane, which start together on one
-  group and keep it until all four are done. A unit spends one cycle on setup, 13 on the
-  recurrence and one on rounding. Such a group issues only when the approximate pipeline and
-  the units are empty, so results are written in issue order.
+  group and keep it until all four are done. Each unit retires two SRT radix-2 digits a cycle
+  on a carry-save remainder, so no carry chain lies in the recurrence. A unit spends one cycle
+  on setup, 13 on the recurrence, one on the sign of the final remainder, which corrects the
+  root and gives the sticky bit, and one on rounding. Such a group issues only when the
+  approximate pipeline and the units are empty, so results are written in issue order.
 - A queue of four entries holds each instruction from the issue of its last group until its
   writeback. The last group waits while the queue is full, and writebacks leave in order.
 - The scheduler lets at most two collector units hold SFU instructions at once.
@@ -291,7 +300,8 @@ four cycles for that line. With two beats per instruction the LSU input alone wo
 all four, so the LSU takes a whole warp register per transfer instead:
 
 - The collector's LSU staging register holds rs1 and rs2 of all 32 lanes and presents them in one
-  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay). It can be loaded
+  valid-ready transfer with the head (warp, micro-op, PC, group mask, replay, sequence number
+  ``seq``). It can be loaded
   again in the cycle of the transfer, so a partition can send one memory instruction a cycle.
   rs3 and fcsr are not sent.
 - The LSU has one input register per partition. ``ready`` is the inverse of that register's full
@@ -303,9 +313,10 @@ all four, so the LSU takes a whole warp register per transfer instead:
   candidate of the same kind.
 - Within one partition, instructions reach the address stage in transfer order, because the
   input is not ready while its register is full.
-- Nothing else changes past the address stage: the check stage, line requests, refusals,
-  replays, drops and writebacks work as before. A refused line still hands back every lane not
-  yet accepted, and a replay arrives as a new transfer with ``replay`` set.
+- Past the address stage come the check stage, which splits an instruction into line requests,
+  and the request stage, which presents one request a cycle to the L1D. A refused request
+  hands back every lane of its instruction not yet accepted, and a replay arrives as a new
+  transfer with ``replay`` set and its own sequence number.
 - Reset empties both the staging register and the input registers. An abort does not touch
   them: an instruction already collected goes through the LSU and retires as any other.
 
@@ -315,29 +326,163 @@ range) are a module of their own (``sct_lsu_addr``).
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------
 
-- A warp has at most one memory instruction between issue and acceptance. The LSU strobes
-  ``accept_valid`` when every lane of it has been accepted, or ``refuse_valid`` with the lanes
-  still to do, the resource it waits for and ``refuse_seq``.
-- ``wake_count[r]`` is the number of entries of resource r freed in the cycle. The scheduler
-  keeps, per resource, a wrapping sum of these counts. A refusal whose ``refuse_seq`` differs from
-  the scheduler's sum for its resource at arrival is woken at once; otherwise it waits, and each
-  cycle the oldest waiters on r, up to ``wake_count[r]``, are woken. A woken entry replays with
-  priority over new issue.
-- The instruction stays counted as not collected for the write-after-read check until its
-  acceptance. Retirement comes later as its final writeback.
-- ``refuse_seq`` equals the sum of every ``wake_count`` sent before the cycle of the refusal. A
-  refusal also takes part in the wake-up of its own arrival cycle as the youngest waiter.
-- A refusal that arrives while its warp's abort is high is dropped at once (``drop[l]``).
-- Trapping lanes are reported by the LSU on its trap port in the cycle the instruction's last
-  writeback is granted, so every LSU trap is reported when its instruction retires. It retires
-  once, with the lanes that did not trap written back, and gives one report: the lanes of its
+A warp may have up to four memory instructions between issue and acceptance. Their
+acceptance stays in issue order within the warp, which is what keeps each thread's accesses
+to one address in program order. We number the instructions and check the number where
+acceptance is decided.
+
+- Every memory instruction (global or shared load, store, atomic, LR, SC and FENCE) takes the
+  warp's next sequence number at issue. The number has 3 bits (``MEM_SEQ_W``) and wraps. At
+  most four of a warp's instructions are unaccepted, so their numbers differ by at most three,
+  and of two numbers the older is the one the other exceeds by 1 to 3 modulo 8. A replay keeps
+  its number. The number goes with the instruction through the issue register, the collector
+  unit, the staging register and the LSU input (``seq``).
+- A memory instruction issues only while its warp has fewer than four memory instructions
+  between issue and acceptance, no replay entry and no refusal arriving in the decision cycle.
+  Refused instructions count among the four until they are accepted or dropped. An atomic also
+  waits until the warp has no other memory instruction before acceptance, as well as for its
+  stores and load misses. FENCE, CSR and ``bar.sync`` still wait for an empty warp.
+- An instruction is accepted when the L1D accepts its last line request (a load or store line,
+  or an atomic lane), when it is handed to shared memory or to the fence queue, or when the
+  check stage retires it because no lane is left to access. The LSU strobes ``accept_valid``
+  from its request stage, at most once a cycle for the whole LSU: in the cycle the L1D takes
+  the last request, and for a hand-over or a retirement at the check stage in the next cycle,
+  when the instruction passes the request stage. A warp's acceptances come in sequence order,
+  so ``accept_valid`` carries no number.
+- The LSU keeps per warp the number of the oldest unaccepted instruction. It rises by one at
+  every acceptance of the warp and nothing else moves it. The scheduler keeps the same count,
+  and the number of the next issue.
+
+Order check
+~~~~~~~~~~~
+
+- A line request goes to the L1D only if its instruction's number is the warp's oldest
+  unaccepted number. Otherwise the request stage refuses it itself, with the reason
+  ``WAIT_BEHIND`` ("behind an older refusal"), and the L1D never sees it. A hand-over to shared
+  memory, a push into the fence queue and a retirement of an instruction without lanes are made
+  at the check stage only if the number is the oldest unaccepted one after the acceptances of
+  that cycle. Otherwise the instruction moves to the request stage and is refused there with
+  ``WAIT_BEHIND``. Shared memory and the fence queue take their instructions as before.
+- The check stage and the stages before it do not look at the order, because a refusal of an
+  older instruction is known only in the request stage.
+- A refusal ends the instruction in the LSU: the check stage drops its remaining lines, so every
+  later request of the instruction is refused with it, and the refusal carries every lane not
+  yet accepted.
+- In normal operation nothing is refused and the check costs no cycle: an instruction's first
+  request follows the previous instruction's last one by at least a cycle, and the count has
+  risen by then. The hand-over check at the check stage takes the acceptance of the same cycle
+  into account for the same reason.
+- A global load or atomic is refused behind only after its first move, which has recorded its
+  failed lanes, so its replay carries lanes that passed the checks. A shared, fence or
+  lane-less instruction, and a store with misaligned lanes, is refused behind before anything
+  of it is recorded, so its refusal carries every lane of its mask and the replay goes through
+  the checks again. The addresses are the same, because the write-after-read check keeps rs1.
+
+Refusal, replay and wake-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``refuse_valid`` carries the warp, the lanes still to do, the reason and ``refuse_seq``, the
+  instruction's number. Only the oldest unaccepted instruction of a warp can be refused for an
+  L1D resource (``WAIT_MSHR``, ``WAIT_WTRACK``, ``WAIT_ORDER``, ``WAIT_PORT``). Every other
+  refusal is ``WAIT_BEHIND``.
+- The replay queue has four entries per warp, one for each number modulo 4, so a warp's entries
+  are held in sequence order. An entry keeps the lanes still to do and the reason, and replays
+  with the micro-op and PC recorded at issue. It never overflows, because only the four
+  unaccepted instructions can be refused.
+- A ``WAIT_BEHIND`` entry is woken when its number becomes the warp's oldest unaccepted number
+  in the scheduler, that is in the cycle after the acceptance of the instruction before it, or
+  at its arrival if that acceptance came first.
+- An entry that waits on an L1D resource is the oldest of its warp, so a warp has at most one.
+  Its wake-up is decided by the LSU for the whole core and sent as ``wake[l]``. A woken entry
+  replays with priority over new issue. A warp has at most one woken entry, because the entries
+  behind it wait for its acceptance, so its entries leave in sequence order.
+- The LSU keeps, per warp, the resource its refused oldest instruction waits on and the age of
+  that refusal. ``wake_count[r]`` from the L1D is the number of entries of resource r freed in
+  the previous cycle. Each cycle the oldest waiters on r, up to ``wake_count[r]``, are woken. A
+  refusal decided in that cycle takes part as the youngest waiter, so a free that its decision
+  did not see is never lost. ``wake[l]`` is registered and reaches the scheduler one cycle after
+  the decision, at the latest together with the refusal.
+- The write-after-read check compares the destination of an issuing instruction with the
+  sources of every memory instruction of its warp between issue and acceptance, up to four and
+  refused ones included. Each of them counts as not collected until its acceptance, so a replay
+  re-reads the operands of its first issue. Retirement comes later as its final writeback.
+
+Held resources
+~~~~~~~~~~~~~~
+
+A miss-queue slot or MSHR that wakes a waiter is held for that waiter's replay, so a fresh
+request that arrives in between cannot take it and the replay is not refused again for it.
+
+- The allocation units of ``WAIT_MSHR`` are the free MSHRs while the miss queue is empty and the
+  free miss-queue slots. Every MSHR that frees gives one unit back, either itself or the queue
+  slot of the head that takes it, and ``wake_count[WAIT_MSHR]`` counts these units. An MSHR
+  that frees in a cycle can be allocated from the next cycle, the one in which it is counted.
+- In the cycle the L1D reports a count, those units are reserved as a whole. From the next
+  cycle every waiter woken by them holds one unit, and the units that woke no one are free. The
+  LSU sends the number of held units on ``held_count``, and the L1D counts them and the units
+  reported in the cycle as reserved.
+- A hold belongs to the woken warp and records the number of its oldest instruction. A request
+  matches the hold when its warp and number are the hold's. A load miss that needs a new MSHR or
+  a queue slot is taken only if the units exceed the reserved count, or if it matches a hold
+  and a unit is left. A hit or a merge takes no unit.
+- The hold ends when the matching request is decided, whatever the outcome, or when the entry
+  is dropped, or at launch. It covers one allocation, which is all a one-line instruction
+  needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again. So can the
+  held request itself when the pending-request table is full, which holds no units, or when
+  its line waits in the miss queue.
+- A waiter refused for a full pending-request table or a queued line is woken by MSHR frees
+  like the others. If its replay is refused again, it gives the wake back (see below) and waits
+  again, until the table has room or the line has its MSHR.
+- ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
+  count as above.
+- A woken replay gives its wake back when its entry is dropped, or when its request is decided
+  without taking an entry of the resource it was woken for (refused for another reason, or for
+  ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
+  resource, and a unit of ``WAIT_MSHR`` given back stays reserved until then. Without this an
+  abort, or a refusal of the replay for another resource, could leave the remaining waiters
+  with nothing to wake them.
+- A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
+
+Abort and launch
+~~~~~~~~~~~~~~~~
+
+- An abort drops every entry of the warp. A refusal that arrives while its warp's abort is high
+  is dropped at once. Both are announced on ``drop[l][m]``.
+- A dropped instruction is not accepted, so the LSU's oldest-unaccepted count stays at it and
+  every younger instruction of the warp that reaches the LSU is refused behind it and dropped
+  in turn. Every instruction of an aborting warp is therefore accepted or dropped, each retires
+  once, and the drain ends.
+- The LSU keeps, per warp and number modulo 4, the load table entry or atomic slot of an
+  instruction, so that a drop finds the instruction it names. A refused load keeps its load
+  table entry, and the table has an entry for every memory instruction that can be unaccepted
+  (four per warp, at least 64), so a full table always holds an accepted load, which drains.
+  A smaller table could fill with refused loads while a fresh load waits for an entry ahead of
+  the replays that would free them. A dropped store is retired once the warp has no write burst
+  outstanding. A dropped shared, fence or lane-less instruction has no table entry, and the LSU
+  sends its final writeback itself.
+- Warp launch resets the warp's issue number, oldest-unaccepted count and replay entries in the
+  scheduler, and its oldest-unaccepted count, waiter record, woken record and hold in the LSU. A slot is
+  launched only when its warp is idle, so nothing of the previous CTA is still numbered.
+
+Trap reports
+~~~~~~~~~~~~
+
+- Trapping lanes are reported by the LSU on its trap port in the first cycle in which the
+  instruction's last writeback is offered on the writeback port. The collector retires the
+  instruction when its bank write is done, which is in that cycle or later: a writeback that
+  merges into a partly written row (a load with misaligned lanes is one) retires one cycle
+  after the collector takes it, and the collector may take it late. Every LSU trap is therefore
+  reported no later than its instruction retires, and can be reported a cycle or more before
+  it. The instruction retires once, with the lanes that did not trap written back, and gives one report: the lanes of its
   first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
   neither written back nor reported.
-- A lane that fails the misalignment or shared range check is done at its first pass through the
-  address stage. It never reaches memory, is never among a refusal's lanes, and counts as
-  accepted for ``accept_valid``. The other lanes of the instruction go on to memory as usual. A
-  replay carries only lanes that passed both checks, and its addresses are unchanged because the
-  write-after-read hold keeps rs1, so a transfer with ``replay`` set never fails a check.
+- A lane of a global instruction that fails the misalignment or shared range check is done at
+  its first pass through the address stage. It never reaches memory, is never among a
+  refusal's lanes, and counts as accepted for ``accept_valid``. The other lanes of the
+  instruction go on to memory as usual. A replay of a global instruction carries only lanes
+  that passed both checks, and its addresses are unchanged because the write-after-read hold
+  keeps rs1, so it never fails a check. The instructions refused behind an older one before
+  anything of them is recorded are the exception, as given under Order check.
 - The failed lanes of the first pass wait for the retirement in the table that retires the
   instruction:
 
@@ -368,9 +513,9 @@ LSU and L1D (``sct_dmem_if``)
 
 - The LSU sends at most one line request a cycle: a load line, a store line or one atomic lane.
   The L1D decides in the cycle it raises ``req_ready``: accepted, or refused with
-  ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle; a
-  refusal is registered and reaches it one cycle later, with ``refuse_seq`` taken as the LSU's
-  running wake sum at the start of the refusing cycle.
+  ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle. A
+  refusal, by the L1D or by the LSU's order check, is registered and reaches it one cycle later.
+- Each request carries ``req_held`` when it matches a hold (see Held resources).
 - Load responses carry the whole line with the LSU's tag (64 tags) and a per-beat error mask.
   The LSU keeps each lane's offset in a 64 x 256 RAM and extracts and extends the data.
 - The LSU builds a store's line image and strobes, the highest lane winning a shared byte. The
@@ -382,8 +527,8 @@ LSU and L1D (``sct_dmem_if``)
   it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
   open when it invalidates are marked stale (see below).
 - Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
-  MSHR refusals are woken per freed pending-request entry and per miss-queue dequeue. Bank and
-  port refusals are never raised: the LSU stalls instead while its load table, line tags,
+  MSHR refusals are woken per freed MSHR (see Held resources). Bank and port refusals are never
+  raised: the LSU stalls instead while its load table, line tags,
   atomic slots, fence queue or shared memory are busy, and every one of these drains.
 - A load miss to a line that is already in the miss queue is refused rather than merged.
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
@@ -396,7 +541,7 @@ LSU and L1D (``sct_dmem_if``)
 Stale MSHRs
 ~~~~~~~~~~~
 
-The L1D has 32 MSHRs in both builds, a miss queue of 8 entries and 64 pending requests. It
+The L1D has 32 MSHRs in both builds, a miss queue of 16 entries and 64 pending requests. It
 takes a fence only while no fence is running, so the next fence starts in the cycle after the
 previous one's invalidation at the earliest.
 
@@ -622,6 +767,60 @@ Shared memory strobes two counters of the control registers: ``SMEM_ROUNDS`` in 
 round serves at least one lane, and ``SMEM_BUSY`` in each cycle any of its registers holds an
 instruction. A stream of n conflict-free loads or word stores, with every writeback granted when
 presented, counts n rounds and n + 1 busy cycles.
+
+Copy bandwidth
+--------------
+
+The copy kernel of ``make test`` (``copy`` on Small, ``copy_large`` on Large) moves 128 KB per
+CTA at 128-cycle read latency. The counters below were read at the end of those runs. The
+window is the span from the first to the last R beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small (``copy``)
+     - Large (``copy_large``)
+   * - AXI read data, share of 32 B/cycle
+     - 75.8%
+     - 88.5%
+   * - Window, cycles
+     - 5,412
+     - 18,529
+   * - REPLAY_MSHR, REPLAY_WTRACK, REPLAY_ORDER
+     - 0, 0, 0
+     - 1,540, 0, 0
+   * - REPLAY_BEHIND
+     - 0
+     - 590
+   * - MSHR_FULL, cycles
+     - 2,881
+     - 12,982
+   * - MISS_QUEUED, cycles
+     - 3,464
+     - 16,612
+   * - STALL_SB, cycles (partition 0, 1)
+     - 1,121
+     - 227, 222
+   * - STALL_EMPTY, cycles (partition 0, 1)
+     - 197
+     - 171, 142
+
+Both miss the 90% target of the requirements:
+
+- On Small nothing is refused, so neither the sequence order nor the replays cost anything.
+  The figure is 2.5 points below the 78.3% measured with one memory instruction per warp and an
+  eight-entry miss queue. We have not isolated the cause, and no run with either of the old
+  rules alone was made.
+  The MSHRs are all busy in only about half of the window. The kernel keeps two batches of four
+  loads per warp in eight registers against a six-entry scoreboard, and a batch's stores wait
+  for its loads' data, so the eight warps do not keep enough misses in flight. Issue is the
+  limiting stage.
+- On Large the miss queue holds a miss in 90% of the window, so the MSHRs are the limiting
+  stage. The rate reached means each MSHR is allocated again about every 145 cycles, against
+  the 142 that 90% allows, and an MSHR stays free for one cycle between its last beat and the
+  next allocation. The 32 warps keep more loads than the 48 allocation units, so 1,540 misses
+  are refused and 590 instructions are refused behind them.
 
 Writeback and retire classes
 ----------------------------

@@ -207,3 +207,58 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
    * - FMA pipe busy at least 95% of cycles per partition on dependency-free packed FMAs
        with all warps resident
      - ``packed_peak``, ``packed_peak_large``
+
+Planted bugs
+------------
+
+The faults below are deliberate test bugs. Each is applied to a copy of the tree outside the
+repository, never to the RTL that ships, and the named test is run on the copy to see whether
+it catches the fault. A build error or a wall-clock time-out would not count as a catch; the
+testbench's cycle watchdog or cycle limit does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Test and build
+     - Result
+   * - The scheduler's divide turn is removed, so any warp may take a free divide credit
+       (``div_ok`` is ``div_free`` alone). The checker's turn assertions (``a_div_turn``,
+       ``a_div_from_waiting``) are removed from the copy as well, so that only the kernel can
+       catch the fault.
+     - ``div_turn_lock``, Small
+     - Not caught: the test passes in 27,236 cycles (33,109 without the fault), far below its
+       limit of 150,000
+   * - The same fault
+     - ``div_turn_lock_shared``, Small
+     - Not caught: the test passes in 26,477 cycles (33,338 without the fault), against the
+       same limit
+
+Aborts and wake-ups
+-------------------
+
+A store or load refused for an L1D resource waits in the replay queue and is woken by a count of
+freed entries. These kernels abort a CTA while waiters of another CTA are queued with its own,
+and expect the other CTA to complete with the model's memory. Each kernel fails unless the APB
+replay counters, and where named the retire trace, show the refusals it is written for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Stores of two CTAs refused for a full write tracker (write latency 1000), and one CTA
+       aborted by an ECALL at eight points of its wake-ups, while a woken store of it to a line
+       with a load miss in flight is refused for order
+     - ``abort_wake`` (REPLAY_WTRACK, REPLAY_ORDER and a replay of the store to the missing
+       line), ``abort_wake_large`` (REPLAY_WTRACK only, because its store to the missing line is
+       accepted at its first pass)
+
+The kernels do not check which entries the aborts drop. We printed the LSU's wake and drop
+strobes in a few runs to see it:
+
+- ``abort_wake``, seed 501: three entries woken by a write response and dropped before their
+  replay, and five woken stores refused for order and then dropped;
+- ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
+  dropped before their replay, four and four woken stores refused for order and then dropped;
+- ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.

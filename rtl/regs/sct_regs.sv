@@ -36,7 +36,6 @@ module sct_regs
   localparam logic [9:0] ADDR_TRAP_MASK = 10'h006;
   localparam logic [9:0] ADDR_TRAP_PC = 10'h007;
   localparam logic [9:0] ADDR_COUNTER_BASE = 10'h040;  // byte offset 0x100
-  localparam logic [9:0] ADDR_SMEM_BASE = 10'h058;  // byte offset 0x160, after a gap at 0x15C
 
   localparam logic [15:0] ID_MAGIC = 16'h5C7A;
   localparam logic [7:0] ID_VERSION = 8'h10;  // release 1.0
@@ -67,8 +66,15 @@ module sct_regs
     CNT_AXI_RD_BEATS,
     CNT_AXI_WR_BEATS,
     CNT_ATOMICS,
+    CNT_REPLAY_BEHIND,
     CNT_SMEM_ROUNDS,
     CNT_SMEM_BUSY,
+    CNT_MSHR_FULL,
+    CNT_MISS_QUEUED,
+    CNT_STALL_SB0,
+    CNT_STALL_SB1,
+    CNT_STALL_EMPTY0,
+    CNT_STALL_EMPTY1,
     NUM_COUNTERS
   } counter_e;
 
@@ -143,6 +149,8 @@ module sct_regs
   // EVENTS
   logic [NUM_COUNTERS-1:0] event_strobe;
   logic [1:0] issued;
+  logic [1:0] stall_sb;
+  logic [1:0] stall_empty;
   logic [1:0] fma_busy;
   logic [1:0] alu_busy;
   logic [1:0] sfu_busy;
@@ -151,12 +159,16 @@ module sct_regs
   for (genvar p = 0; p < 2; p++) begin : g_part_events
     if (p < NUM_PARTITIONS) begin : g_present
       assign issued[p] = perf_part[p].issued;
+      assign stall_sb[p] = perf_part[p].stall_scoreboard;
+      assign stall_empty[p] = perf_part[p].stall_empty;
       assign fma_busy[p] = perf_part[p].fma_busy;
       assign alu_busy[p] = perf_part[p].alu_busy;
       assign sfu_busy[p] = perf_part[p].sfu_busy;
       assign bank_conflict[p] = perf_part[p].bank_conflict;
     end else begin : g_absent
       assign issued[p] = 1'b0;
+      assign stall_sb[p] = 1'b0;
+      assign stall_empty[p] = 1'b0;
       assign fma_busy[p] = 1'b0;
       assign alu_busy[p] = 1'b0;
       assign sfu_busy[p] = 1'b0;
@@ -172,7 +184,12 @@ module sct_regs
     event_strobe[CNT_ALU_BUSY0+:2] = alu_busy;
     event_strobe[CNT_SFU_BUSY0+:2] = sfu_busy;
     event_strobe[CNT_BANK_CONFLICT0+:2] = bank_conflict;
-    event_strobe[CNT_REPLAY_MSHR+:NUM_WAIT_RES] = perf_mem.replay;
+    event_strobe[CNT_REPLAY_MSHR+:5] = perf_mem.replay[WAIT_PORT:WAIT_MSHR];
+    event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];
+    event_strobe[CNT_MSHR_FULL] = perf_mem.mshr_full;
+    event_strobe[CNT_MISS_QUEUED] = perf_mem.miss_queued;
+    event_strobe[CNT_STALL_SB0+:2] = stall_sb;
+    event_strobe[CNT_STALL_EMPTY0+:2] = stall_empty;
     event_strobe[CNT_ICACHE_HIT] = perf_mem.icache_hit;
     event_strobe[CNT_ICACHE_MISS] = perf_mem.icache_miss;
     event_strobe[CNT_DCACHE_HIT] = perf_mem.dcache_hit;
@@ -185,17 +202,20 @@ module sct_regs
   end
 
   // COUNTERS
+  // Each counter keeps its next value ready, so that a late event from the memory units only
+  // selects it and does not ripple through the increment.
   logic [31:0] counter_q[NUM_COUNTERS];
-
-  function automatic logic [9:0] counter_addr(input int unsigned index);
-    if (index >= CNT_SMEM_ROUNDS) return ADDR_SMEM_BASE + 10'(index - CNT_SMEM_ROUNDS);
-    return ADDR_COUNTER_BASE + 10'(index);
-  endfunction
+  logic [31:0] counter_next_q[NUM_COUNTERS];  // counter_q + 1
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (!rst_ni || clear_q) counter_q[i] <= '0;
-      else if (event_strobe[i]) counter_q[i] <= counter_q[i] + 32'd1;
+      if (!rst_ni || clear_q) begin
+        counter_q[i] <= '0;
+        counter_next_q[i] <= 32'd1;
+      end else if (event_strobe[i]) begin
+        counter_q[i] <= counter_next_q[i];
+        counter_next_q[i] <= counter_next_q[i] + 32'd1;
+      end
     end
   end
 
@@ -232,7 +252,7 @@ module sct_regs
         // Select by compare, so that no index runs past the last counter.
         mapped = 1'b0;
         for (int i = 0; i < NUM_COUNTERS; i++) begin
-          if (word_addr == counter_addr(i)) begin
+          if (word_addr == ADDR_COUNTER_BASE + 10'(i)) begin
             read_data = counter_q[i];
             mapped = 1'b1;
           end
