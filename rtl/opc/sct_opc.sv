@@ -494,6 +494,7 @@ module sct_opc
     assign pipe_head[IDX].pc = PORT.pc; \
     assign pipe_head[IDX].mask = PORT.mask; \
     assign pipe_head[IDX].replay = PORT.replay; \
+    assign pipe_head[IDX].seq = '0; \
     assign pipe_head[IDX].fcsr = PORT.fcsr; \
     assign pipe_valid[IDX] = PORT.valid; \
     assign pipe_ready[IDX] = PORT.ready; \
@@ -513,6 +514,7 @@ module sct_opc
   assign pipe_head[STAGE_LSU].pc     = to_lsu.pc;
   assign pipe_head[STAGE_LSU].mask   = to_lsu.mask;
   assign pipe_head[STAGE_LSU].replay = to_lsu.replay;
+  assign pipe_head[STAGE_LSU].seq    = to_lsu.seq;
   assign pipe_head[STAGE_LSU].fcsr   = '0;
   assign pipe_valid[STAGE_LSU]       = to_lsu.valid;
   assign pipe_ready[STAGE_LSU]       = to_lsu.ready;

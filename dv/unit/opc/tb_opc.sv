@@ -500,6 +500,8 @@ module tb_opc;
     for (int l = 0; l < NW; l++) begin
       live[l] = 1'b0;
       in_flight[l] = 0;
+      mem_next[l] = '0;
+      mem_sent[l] = '0;
       launch[l] = '0;
       base[l] = 0;
       nslots[l] = 0;
