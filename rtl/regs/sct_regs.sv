@@ -184,7 +184,7 @@ module sct_regs
     event_strobe[CNT_ALU_BUSY0+:2] = alu_busy;
     event_strobe[CNT_SFU_BUSY0+:2] = sfu_busy;
     event_strobe[CNT_BANK_CONFLICT0+:2] = bank_conflict;
-    event_strobe[CNT_REPLAY_MSHR+:5] = perf_mem.replay[WAIT_PORT:WAIT_MSHR];
+    event_strobe[CNT_REPLAY_MSHR+:WAIT_PORT-WAIT_MSHR+1] = perf_mem.replay[WAIT_PORT:WAIT_MSHR];
     event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];
     event_strobe[CNT_MSHR_FULL] = perf_mem.mshr_full;
     event_strobe[CNT_MISS_QUEUED] = perf_mem.miss_queued;
