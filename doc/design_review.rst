@@ -198,7 +198,8 @@ not exist yet says so.
        never in a refusal's lane mask, and counts as accepted.
      - Assertion ``a_replay_no_fault`` of the LSU checker (a replay never fails an address
        check) in every run; top-level tests ``mshr_misalign`` and ``abort_misalign`` (refusal before the
-       abort; the abort-first order is not reached, see below).
+       abort), and ``abort_refusal`` (a load with a misaligned lane refused after the abort, see
+       below).
    * - DR-24
      - Seven older warps spin on a lock word with a REMU in every iteration, and the youngest
        warp, which holds the lock, waits at issue on a DIV before the store that frees it. With
@@ -483,8 +484,9 @@ not exist yet says so.
      - high
      - A store with misaligned lanes that is not its warp's oldest unaccepted instruction is
        refused behind before it records anything, and its replay is checked again.
-     - Not covered by a directed test. ``store_misaligned`` and ``trap_then_store`` cover the
-       single store.
+     - Top-level test ``store_misaligned_behind_store`` (this case, with the first store refused
+       for order) and ``store_misaligned_behind`` (a store behind a load refused for an MSHR).
+       ``store_misaligned`` and ``trap_then_store`` cover the single store.
    * - DR-56
      - On the Large build 32 warps keep four loads each. Refused loads keep their load table
        entries, the 64 entries fill with refused loads, and a fresh load waiting for an entry
@@ -598,5 +600,7 @@ not exist yet says so.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
-when its instruction retires, the refused line is replayed before the abort, and the order with
-the abort first is not reached by any kernel. It is listed as a known issue.
+when its instruction retires, the refused line is replayed before the abort. The order with the
+abort first is reached by ``abort_refusal``, where a load with a misaligned lane issues as
+another warp's ECALL aborts the CTA and is refused for an MSHR after the abort. The test plan
+gives the CTAs in which the retire trace shows it.

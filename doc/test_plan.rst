@@ -88,6 +88,23 @@ non-zero, with no other warp able to raise it.
      - ``abort_replay_drain``
    * - Two traps of one CTA retire in consecutive cycles, with whole and split refills
      - ``trap_pair``, ``trap_pair_sweep``, ``trap_pair_split``
+   * - A store with misaligned lanes right behind a load refused for an MSHR. The store is
+       refused behind with every lane, and its replay traps on the misaligned lanes alone and
+       writes the others
+     - ``store_misaligned_behind``
+   * - A store with a misaligned lane refused for order behind another warp's miss, and a store
+       with another misaligned lane right behind it. The report carries the first store's lane
+       alone
+     - ``store_misaligned_behind_store``
+   * - A split load with a misaligned lane, reported a cycle before the collector takes its last
+       writeback, and an ECALL of a lower warp (``trap_early_ecall``) or a higher warp
+       (``trap_early_ecall_above``) of the CTA, swept over the cycles around them in 36 CTAs.
+       The first trap is decided by retirement
+     - ``trap_early_ecall``, ``trap_early_ecall_above``
+   * - Loads of a warp, the first with a misaligned lane, issued as another warp's ECALL aborts
+       the CTA, refused after the abort and dropped on arrival, in 32 CTAs with the read latency
+       varied, then a CTA that completes on the same slots
+     - ``abort_refusal`` (Small), ``abort_refusal_large``
    * - Conflict-free shared loads and word stores from every resident warp; the round counter
        equals the model's count of rounds and the busy counter lies between the rounds and the
        cycles
@@ -98,6 +115,23 @@ non-zero, with no other warp able to raise it.
        (``div_turn_lock_shared``, ``mix_all``, ``smem``); the harness performs shared accesses in
        the order shared memory takes them and fails if a warp's accesses are taken out of issue
        order, a lane twice, or an access never
+
+The harness times a retirement by the cycle in which the collector takes the final writeback,
+because the bank write is not probed. By the microarchitecture notes, a writeback that merges into
+a partly written row is written a cycle later, and the harness cannot tell which of the two
+cycles the rule of the first trap means. In ``trap_early_ecall_above``, CTA 15 reports the ECALL of
+warp 3 in the cycle in which the collector takes the split load's last writeback. The harness
+sees both retire in that cycle and expects warp 2, the lower warp, while by the bank write the
+ECALL retires first. In the failing CTAs of both sweeps the answer is the same by either measure.
+The sweeps do not check that they reach these cycles. On both builds the ECALL is reported in
+the cycle of the load's take in CTA 15 and in the cycle of its report in CTAs 17 and 18.
+
+``abort_refusal`` does not check that a refusal arrived after the abort, because refusals are not
+probed. Its retire trace shows it. On the Small build (seed 605), in CTAs 4 and 20 the first of
+warp 0's loads issues in the cycle in which the abort is seen, is never replayed, and retires ten
+cycles later with no lane written and its misaligned lane reported once. In CTAs 3 and 19 it issues
+a cycle before the abort and the second load issues in that cycle. On the Large build
+(``abort_refusal_large``, seed 606), CTAs 4, 13 and 25 show the second pattern.
 
 Cover points
 ------------

@@ -1,0 +1,2 @@
+#define STORE_FIRST
+#include "store_misaligned_behind.S"

@@ -1,0 +1,2 @@
+#define ECALL_WARP 3
+#include "trap_early_ecall.S"
