@@ -211,8 +211,10 @@ not exist yet says so.
        marked warp waits for at most 15 divides of other warps (7 in the Small build).
      - Assertions ``a_div_turn`` and ``a_div_from_waiting`` of the scheduler checker in every
        run; scheduler unit test (divide turns), which a copy of the scheduler without the turn
-       fails. Top-level tests ``div_turn_lock``, ``div_turn_lock_large``,
-       ``div_turn_lock_shared`` and ``div_turn_lock_shared_large`` build the lock case.
+       fails. Top-level tests ``div_turn_starve`` and ``div_turn_starve_large``, which a copy
+       without the turn fails at their cycle limit; ``div_turn_lock``, ``div_turn_lock_large``,
+       ``div_turn_lock_shared`` and ``div_turn_lock_shared_large`` also build the lock case, and
+       of these only the Large variants fail on that copy (test plan, Planted bugs).
    * - DR-25
      - A divide that is counted and never started takes a credit for good: a DIV to x0 retired
        from the main pipe, a trapping divide counted at issue, or an abort that cancels the issue

@@ -208,6 +208,40 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
        with all warps resident
      - ``packed_peak``, ``packed_peak_large``
 
+Divide turn
+-----------
+
+These kernels put a lock holder that needs divides behind older warps that keep divides waiting
+at issue, so that a holder starved of divide credits stops the run at the cycle limit of its
+test line (``--max-cycles``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 25 15
+
+   * - Case
+     - Test
+     - Cycle limit
+   * - Every warp takes one global lock four times, with a REMU and a DIV in every spin
+       iteration and three divides in the critical section
+     - ``div_turn_lock``, ``div_turn_lock_large``
+     - 150,000 and 700,000
+   * - The same with the lock in shared memory
+     - ``div_turn_lock_shared``, ``div_turn_lock_shared_large``
+     - 150,000 and 700,000
+   * - The youngest warp of each partition frees its lock word after a chain of eight dependent
+       divides. The four oldest warps of the partition spin with sixteen divides into x0
+       between loads of the word, and the warps between them issue ALU and FMA work, so that
+       an older spinner has again been passed over by 32 issues whenever a credit returns
+     - ``div_turn_starve`` (Small), ``div_turn_starve_large`` (Large)
+     - 60,000
+
+The filler warps of ``div_turn_starve`` are needed because a warp held on a divide counts as
+passed over for the starvation priority. With divides alone issuing, the holder soon becomes
+the only starving warp when a credit returns and takes it without the turn. A variant with
+seven spinners and no fillers, run once outside the test list, passed on the copy without the
+turn described below (12,414 cycles, against 4,797 with the turn).
+
 Planted bugs
 ------------
 
@@ -226,13 +260,39 @@ testbench's cycle watchdog or cycle limit does.
        (``div_ok`` is ``div_free`` alone). The checker's turn assertions (``a_div_turn``,
        ``a_div_from_waiting``) are removed from the copy as well, so that only the kernel can
        catch the fault.
+     - ``div_turn_starve``, Small
+     - Caught: the cycle limit of 60,000 ends the run with the holder at its first divide and
+       two of the four spinners at theirs (3,187 cycles to completion without the fault)
+   * - The same fault
+     - ``div_turn_starve_large``, Large
+     - Caught: the cycle limit of 60,000 ends the run with both holders at their first divide
+       (3,570 cycles without the fault)
+   * - The same fault
+     - ``div_turn_lock_large``, Large
+     - Caught: the cycle limit of 700,000 ends the run with warp 31 held at the first divide
+       of its critical section (168,657 cycles without the fault)
+   * - The same fault
+     - ``div_turn_lock_shared_large``, Large
+     - Caught: the cycle limit of 700,000 ends the run with warp 31 held at the second divide
+       of its critical section (170,756 cycles without the fault)
+   * - The same fault
      - ``div_turn_lock``, Small
-     - Not caught: the test passes in 27,236 cycles (33,109 without the fault), far below its
+     - Not caught: the test passes in 27,257 cycles (33,130 without the fault), far below its
        limit of 150,000
    * - The same fault
      - ``div_turn_lock_shared``, Small
-     - Not caught: the test passes in 26,477 cycles (33,338 without the fault), against the
+     - Not caught: the test passes in 25,672 cycles (33,360 without the fault), against the
        same limit
+
+The cycle counts are from the top-level test runner (``make top``) on the named test lines,
+run alone. ``div_turn_starve`` also failed on the copy with three other seeds and read
+latencies of 110, 120 and 130 cycles, which the design passed in 3,347 to 3,390 cycles.
+``div_turn_lock`` and ``div_turn_lock_shared`` also run on the Large build, where they pass on
+the copy in 19,220 and 18,363 cycles (17,444 and 17,611 without the fault). We think their
+spinners leave gaps while they wait for the lock's atomic, so that at times no older warp
+waiting for a credit has been passed over by 32 issues, and the holder then takes the credit
+by the starvation priority. The Large variants have 15 spinners in the holder's partition, and
+there the holder did starve.
 
 Aborts and wake-ups
 -------------------
