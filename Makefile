@@ -107,27 +107,28 @@ equiv:
 	done
 
 # PROTOCOL MODELS (outside CI)
-# Besides the defaults in the files, the message model runs with two MSHRs, the smallest size
-# with a stale and a fresh MSHR of one line. The pipeline model runs with an abort (three
-# instructions in all, since four ran past five minutes) and with three lines and no write by
-# another core (the smallest size at which a fresh miss meets a held unit). Its two-MSHR run
-# takes more than five minutes and is left out.
-MODEL_PIPE_ABORT := -e 's/^  TOTAL: WARPS \* OPS;/  TOTAL: 3;/' -e 's/^  ABORTS: 0; /  ABORTS: 1; /'
+# Besides the defaults in the files, each model runs with two MSHRs or an abort. The message
+# model's two-MSHR run is the smallest size with a stale and a fresh MSHR of one line. Both abort
+# runs have three instructions in all, since four ran past five minutes. The pipeline model also
+# runs with three lines and no write by another core (the smallest size at which a fresh miss
+# meets a held unit). Its two-MSHR run takes more than five minutes and is left out.
+MODEL_ABORT := -e 's/^  TOTAL: WARPS \* OPS;/  TOTAL: 3;/' -e 's/^  ABORTS: 0; /  ABORTS: 1; /'
 MODEL_PIPE_LINES := -e 's/^  LINES: 2; /  LINES: 3; /' -e 's/^  EXTERNAL: 1; /  EXTERNAL: 0; /'
+MODEL_RUNS := sct_mem_msg_two_mshrs sct_mem_msg_abort sct_l1d_pipe_abort sct_l1d_pipe_three_lines
 
 model:
 	@mkdir -p $(BUILD)/model
 	@sed 's/^  MSHRS: 1;/  MSHRS: 2;/' model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_two_mshrs.m
-	@sed $(MODEL_PIPE_ABORT) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_abort.m
+	@sed $(MODEL_ABORT) model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_abort.m
+	@sed $(MODEL_ABORT) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_abort.m
 	@sed $(MODEL_PIPE_LINES) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_three_lines.m
-	@for c in sct_mem_msg:sct_mem_msg_two_mshrs:1 sct_l1d_pipe:sct_l1d_pipe_abort:2 \
-	  sct_l1d_pipe:sct_l1d_pipe_three_lines:2; do \
+	@for c in sct_mem_msg:sct_mem_msg_two_mshrs:1 sct_mem_msg:sct_mem_msg_abort:2 \
+	  sct_l1d_pipe:sct_l1d_pipe_abort:2 sct_l1d_pipe:sct_l1d_pipe_three_lines:2; do \
 	  set -- $$(echo $$c | tr : ' '); \
 	  n=$$(diff model/$$1.m $(BUILD)/model/$$2.m | grep -c '^>'); \
 	  test "$$n" = "$$3" || { echo "model: $$2 changes $$n lines, not $$3"; exit 1; }; \
 	done
-	@for m in model/*.m $(BUILD)/model/sct_mem_msg_two_mshrs.m $(BUILD)/model/sct_l1d_pipe_abort.m \
-	  $(BUILD)/model/sct_l1d_pipe_three_lines.m; do \
+	@for m in model/*.m $(addprefix $(BUILD)/model/,$(addsuffix .m,$(MODEL_RUNS))); do \
 	  n=$$(basename $$m .m); \
 	  $(RUMUR) --deadlock-detection stuttering --pack-state off --threads $(JOBS) \
 	    --output $(BUILD)/model/$$n.c $$m || exit 1; \

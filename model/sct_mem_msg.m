@@ -1,6 +1,6 @@
 const
   WARPS: 2;       -- one thread each
-  LINES: 3;       -- one word each
+  LINES: 2;       -- one word each
   MSHRS: 1;
   QUEUE: 1;       -- miss queue
   PRT: 3;         -- pending-request table
@@ -8,11 +8,14 @@ const
   ATOMQ: 1;       -- atomics between request and response
   OPS: 2;         -- memory instructions per warp
   TOTAL: WARPS * OPS; -- memory instructions of all warps
+  INFLIGHT: 4;    -- memory instructions of a warp between issue and acceptance
+  ABORTS: 0;      -- warps whose abort rises
   FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
   MAXV: WARPS * OPS + EXTERNAL;
+  MAXCOUNT: TOTAL + WARPS; -- frees and wakes given back, not yet applied
 
-  -- RULES
+  -- L1D RULES
   -- Every switch is true in the design. Turning one off removes that rule, and the checker
   -- must then fail. FENCE_WAITS_MISSES no longer fails, because a refill that a fence does not
   -- wait for turns stale at its invalidation.
@@ -26,29 +29,50 @@ const
   STALE_ON_INVALIDATE: true;    -- MSHRs open at an invalidation install nothing, take no merges
   HOLD_AR_FOR_STALE: true;      -- an AR waits while a stale MSHR of its line lacks data
 
+  -- ORDER AND REPLAY RULES
+  ORDER_CHECK: true;            -- a request goes to the L1D only as its warp's oldest unaccepted
+  BEHIND_WAITS_OLDEST: true;    -- a WAIT_BEHIND entry waits until its number is the oldest
+  HOLD_UNITS: true;             -- a woken MSHR waiter holds an allocation unit for its replay
+  DROP_ENDS_WAIT: true;         -- a drop clears the warp's waiter record
+  PASS_UNUSED_WAKE: true;       -- a wake its replay did not use goes to the next waiter
+
+  -- A load refused for a full pending-request table waits for a freed entry, not for an MSHR.
+  -- This is not in the microarchitecture notes yet. Without it the checker finds trace P.
+  TABLE_WAITS_ENTRY: true;
+
 type
   warp_t: scalarset(WARPS);
   line_t: scalarset(LINES);
   mshr_t: scalarset(MSHRS);
-  rank_t: 0..WARPS-1;
-  queue_t: 0..QUEUE-1;
   prt_t: scalarset(PRT);
+  rank_t: 0..WARPS-1;
+  unit_t: 0..MSHRS + QUEUE;
+  queue_t: 0..QUEUE-1;
   wtrack_t: 0..WTRACK-1;
   atomq_t: 0..ATOMQ-1;
   op_t: 0..OPS-1;
   count_t: 0..OPS;
   fq_t: 0..FENCEQ-1;
   ver_t: 0..MAXV;
+  wake_t: 0..MAXCOUNT;
 
   kind_t: enum { LD, ST, AMO, AMO_AQ, FENCE };
-  res_t: enum { RES_MSHR, RES_WTRACK, RES_ORDER, RES_PORT };
-  op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE };
-  mem_state_t: enum { MI_IDLE, MI_SENT, MI_WAIT, MI_WOKEN, MI_HELD };
-  evt_kind_t: enum { EV_NONE, EV_REFUSE };
+  res_t: enum { RES_MSHR, RES_PRT, RES_WTRACK, RES_ORDER, RES_BEHIND };
+  op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE, OP_DROPPED };
 
-  -- ops[i] is the warp's i-th memory instruction; floor, pend, ceil and got are the checker's
+  -- where the scheduler sees an issued, unaccepted instruction
+  at_t: enum {
+    AT_COLLECT,              -- in a collector unit, after issue or replay
+    AT_LSU,                  -- sent to the LSU
+    AT_WAIT,                 -- replay entry waiting on an L1D resource
+    AT_BEHIND,               -- replay entry waiting behind an older instruction
+    AT_WOKEN                 -- replay entry woken
+  };
+
+  -- floor, pend, ceil and got are the checker's
   op_rec: record
     st: op_state_t;
+    at: at_t;
     kind: kind_t;
     line: line_t;
     got: boolean;    -- value read (load) or returned (atomic)
@@ -58,19 +82,25 @@ type
   end;
 
   warp_rec: record
-    next: count_t;
-    mem: mem_state_t;        -- the instruction at next, between issue and acceptance
-    res: res_t;
-    early: boolean;          -- replaying after a wake at the refusal's arrival
+    next: count_t;           -- number of the next issue
+    oldest: count_t;         -- oldest unaccepted number, in the LSU and the scheduler
+    abort: boolean;
     floor: array[line_t] of ver_t;
     wpend: array[line_t] of count_t;
     ops: array[op_t] of op_rec;
   end;
 
-  evt_rec: record
-    kind: evt_kind_t;
+  -- refusal on its way to the scheduler, with refuse_seq as the index
+  report_rec: record
+    valid: boolean;
     res: res_t;
-    stale: boolean;          -- its resource freed after the refusal was decided
+  end;
+
+  -- a woken waiter until its replay is decided, holding a unit if it waits on RES_MSHR
+  hold_rec: record
+    valid: boolean;
+    op: op_t;
+    res: res_t;
   end;
 
   line_rec: record
@@ -141,35 +171,44 @@ type
   end;
 
 var
-  -- SCHEDULER SIDE
+  -- SCHEDULER
   warp: array[warp_t] of warp_rec;
-  waitq: array[rank_t] of warp_t;     -- refused warps, oldest first
+  report: array[warp_t] of array[op_t] of report_rec;
+  abort_left: 0..ABORTS;
+
+  -- LSU WAKE-UP
+  waitq: array[rank_t] of warp_t;        -- waiters on L1D resources, oldest first
   waiters: 0..WARPS;
-  evt: array[warp_t] of evt_rec;      -- refusal on its way back to the scheduler
+  wait_res: array[warp_t] of res_t;
+  wait_op: array[warp_t] of op_t;
+  wake_sig: array[warp_t] of boolean;    -- wake[l] on its way to the scheduler
+  hold: array[warp_t] of hold_rec;
+  freed: array[res_t] of wake_t;         -- wake_count not yet applied, and wakes given back
 
   -- L1D
   cache: array[line_t] of line_rec;
   mshr: array[mshr_t] of mshr_rec;
-  queue: array[queue_t] of queue_rec; -- oldest first
+  queue: array[queue_t] of queue_rec;    -- oldest first
   prt: array[prt_t] of prt_rec;
   wtrack: array[wtrack_t] of wtrack_rec; -- one AWID, so it frees in order
   bcount: 0..WTRACK;
   atomq: array[atomq_t] of atomq_rec;
   rspcount: 0..ATOMQ;
-  held: boolean;                      -- an atomic waits at the L1D input for the atomic queue
+  held: boolean;                         -- an atomic waits at the L1D input for the atomic queue
   held_warp: warp_t;
+  held_op: op_t;
 
   -- FENCES
   -- The LSU queues fences in order and the L1D runs one at a time.
   fq: array[fq_t] of fq_rec;
   fq_count: 0..FENCEQ;
-  fence_busy: boolean;                -- the queue head has started in the L1D
+  fence_busy: boolean;                   -- the queue head has started in the L1D
 
   -- AXI READ CHANNELS AND MEMORY
   ar: array[mshr_t] of ar_rec;
   r: array[mshr_t] of r_rec;
   mem: array[line_t] of ver_t;
-  acked: array[line_t] of ver_t;      -- newest atomic result answered to the core
+  acked: array[line_t] of ver_t;         -- newest atomic result answered to the core
   external_left: 0..EXTERNAL;
   ended: boolean;
 
@@ -185,11 +224,6 @@ begin
   if a < b then return a; else return b; end;
 end;
 
-function is_write(k: kind_t): boolean;
-begin
-  return k = ST | k = AMO | k = AMO_AQ;
-end;
-
 function is_atomic(k: kind_t): boolean;
 begin
   return k = AMO | k = AMO_AQ;
@@ -199,6 +233,14 @@ function in_flight(w: warp_t; k: kind_t): boolean;
 begin
   return exists i: op_t do
     warp[w].ops[i].st = OP_ACCEPTED & warp[w].ops[i].kind = k
+  end;
+end;
+
+-- issued or accepted, and not retired
+function pending(w: warp_t; k: kind_t): boolean;
+begin
+  return exists i: op_t do
+    (warp[w].ops[i].st = OP_ISSUED | warp[w].ops[i].st = OP_ACCEPTED) & warp[w].ops[i].kind = k
   end;
 end;
 
@@ -214,9 +256,80 @@ begin
   return n;
 end;
 
-function any_in_flight(w: warp_t): boolean;
+function warp_empty(w: warp_t): boolean;
 begin
-  return exists i: op_t do warp[w].ops[i].st = OP_ACCEPTED end;
+  return forall i: op_t do
+    warp[w].ops[i].st != OP_ISSUED & warp[w].ops[i].st != OP_ACCEPTED
+  end;
+end;
+
+function unaccepted(w: warp_t): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for i: op_t do
+    if warp[w].ops[i].st = OP_ISSUED then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function accepted(w: warp_t; i: op_t): boolean;
+begin
+  return warp[w].ops[i].st = OP_ACCEPTED | warp[w].ops[i].st = OP_DONE;
+end;
+
+function is_entry(w: warp_t; i: op_t): boolean;
+begin
+  return warp[w].ops[i].st = OP_ISSUED
+       & (warp[w].ops[i].at = AT_WAIT | warp[w].ops[i].at = AT_BEHIND
+          | warp[w].ops[i].at = AT_WOKEN);
+end;
+
+function has_entry(w: warp_t): boolean;
+begin
+  return exists i: op_t do is_entry(w, i) end;
+end;
+
+-- oldest instruction of the warp in a collector unit, or OPS if none
+function collected(w: warp_t): count_t;
+var n: count_t;
+begin
+  n := OPS;
+  for i: op_t do
+    if n = OPS & warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_COLLECT then n := i; end;
+  end;
+  return n;
+end;
+
+function issue_over(w: warp_t): boolean;
+begin
+  return warp[w].abort | warp[w].next = OPS | issued_total() = TOTAL;
+end;
+
+-- allocation units of WAIT_MSHR
+function units(): unit_t;
+var n: unit_t;
+begin
+  n := 0;
+  if !queue[0].valid then
+    for m: mshr_t do
+      if !mshr[m].valid then n := n + 1; end;
+    end;
+  end;
+  for q: queue_t do
+    if !queue[q].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function holds_of(): 0..WARPS;
+var n: 0..WARPS;
+begin
+  n := 0;
+  for u: warp_t do
+    if hold[u].valid & hold[u].res = RES_MSHR then n := n + 1; end;
+  end;
+  return n;
 end;
 
 function line_has_mshr(l: line_t): boolean;
@@ -254,6 +367,11 @@ begin
   return exists p: prt_t do !prt[p].valid end;
 end;
 
+function prt_all_filled(): boolean;
+begin
+  return forall p: prt_t do prt[p].valid & prt[p].filled end;
+end;
+
 function write_unperformed(w: warp_t; i: op_t): boolean;
 begin
   return (exists t: wtrack_t do
@@ -264,12 +382,12 @@ end;
 
 function all_done(): boolean;
 begin
-  return issued_total() = TOTAL
-       & (forall w: warp_t do
-            warp[w].mem = MI_IDLE
-            & evt[w].kind = EV_NONE
-            & forall i: op_t do warp[w].ops[i].st = OP_DONE | warp[w].ops[i].st = OP_NONE end
+  return (forall w: warp_t do
+            issue_over(w) & warp_empty(w) & !wake_sig[w] & !hold[w].valid
+            & forall i: op_t do !report[w][i].valid end
           end)
+       & waiters = 0
+       & (forall v: res_t do freed[v] = 0 end)
        & (forall m: mshr_t do !mshr[m].valid end)
        & (forall q: queue_t do !queue[q].valid end)
        & (forall p: prt_t do !prt[p].valid end)
@@ -278,46 +396,12 @@ begin
        & fq_count = 0 & !held;
 end;
 
--- WAKE-UP
--- Refusals still on their way see the free through stale, which stands for refuse_seq
--- differing from the scheduler's sum when they arrive.
-procedure wake(res: res_t; count: 0..WARPS);
-var left: 0..WARPS;
-var i: 0..WARPS;
-var w: warp_t;
-begin
-  for v: warp_t do
-    if evt[v].kind = EV_REFUSE & evt[v].res = res then
-      evt[v].stale := true;
-    end;
-  end;
-
-  left := count;
-  i := 0;
-  while i < waiters do
-    w := waitq[i];
-    if left > 0 & warp[w].res = res then
-      warp[w].mem := MI_WOKEN;
-      undefine warp[w].res;
-      for j: rank_t do
-        if j >= i & j < waiters - 1 then
-          waitq[j] := waitq[j + 1];
-        end;
-      end;
-      undefine waitq[waiters - 1];
-      waiters := waiters - 1;
-      left := left - 1;
-    else
-      i := i + 1;
-    end;
-  end;
-end;
-
 -- CHECKER
 procedure retire(w: warp_t; i: op_t);
 begin
   assert warp[w].ops[i].st = OP_ACCEPTED "retired twice or before its acceptance";
   warp[w].ops[i].st := OP_DONE;
+  undefine warp[w].ops[i].at;
   undefine warp[w].ops[i].kind;
   undefine warp[w].ops[i].line;
   undefine warp[w].ops[i].got;
@@ -326,7 +410,21 @@ begin
   undefine warp[w].ops[i].ceil;
 end;
 
--- Ordering state is taken when the L1D accepts, which is the thread's program order.
+-- A refused instruction of an aborting warp retires without its access.
+procedure drop(w: warp_t; i: op_t);
+begin
+  assert warp[w].ops[i].st = OP_ISSUED & warp[w].abort "dropped outside an abort";
+  warp[w].ops[i].st := OP_DROPPED;
+  undefine warp[w].ops[i].at;
+  undefine warp[w].ops[i].kind;
+  undefine warp[w].ops[i].line;
+  undefine warp[w].ops[i].got;
+  undefine warp[w].ops[i].floor;
+  undefine warp[w].ops[i].pend;
+  undefine warp[w].ops[i].ceil;
+end;
+
+-- Ordering state is taken at acceptance, which follows the thread's program order.
 procedure snapshot(w: warp_t; i: op_t);
 begin
   alias o: warp[w].ops[i] do
@@ -356,8 +454,8 @@ begin
   if warp[w].ops[i].kind = LD then
     for j: op_t do
       alias o: warp[w].ops[j] do
-        if j != i & o.st != OP_NONE & o.st != OP_DONE & o.kind = LD & o.line = l
-           & !isundefined(o.got) & !o.got then
+        if j != i & o.st = OP_ACCEPTED & o.kind = LD & o.line = l & !isundefined(o.got)
+           & !o.got then
           if j < i then
             if isundefined(o.ceil) then o.ceil := v; else o.ceil := vmin(o.ceil, v); end;
           else
@@ -384,8 +482,7 @@ begin
 
   for j: op_t do
     alias o: warp[w].ops[j] do
-      if j != i & o.st != OP_NONE & o.st != OP_DONE & !isundefined(o.got) & !o.got
-         & o.line = l then
+      if j != i & o.st = OP_ACCEPTED & !isundefined(o.got) & !o.got & o.line = l then
         if j < i then
           if isundefined(o.ceil) then o.ceil := v - 1; else o.ceil := vmin(o.ceil, v - 1); end;
         else
@@ -463,29 +560,47 @@ begin
   assert done "pending-request table overflow";
 end;
 
-procedure refuse(w: warp_t; res: res_t);
+-- LSU WAITERS
+procedure remove_waiter(u: warp_t);
+var n: 0..WARPS;
 begin
-  cover "refused again after a wake at arrival" warp[w].early;
-  warp[w].early := false;
-  warp[w].mem := MI_SENT;
-  evt[w].kind := EV_REFUSE;
-  evt[w].res := res;
-  evt[w].stale := false;
+  n := 0;
+  for x: rank_t do
+    if x < waiters & waitq[x] != u then
+      waitq[n] := waitq[x];
+      n := n + 1;
+    end;
+  end;
+  for x: rank_t do
+    if x >= n then undefine waitq[x]; end;
+  end;
+  waiters := n;
+  undefine wait_res[u];
+  undefine wait_op[u];
 end;
 
--- Acceptance is seen by the scheduler at once, so it is not a message here.
-procedure accept(w: warp_t; hit: boolean);
-var i: op_t;
+procedure give_back(v: res_t);
 begin
-  i := warp[w].next;
-  assert warp[w].ops[i].st = OP_ISSUED "acceptance for an instruction not issued";
-  warp[w].ops[i].st := OP_ACCEPTED;
-  if hit then
-    retire(w, i);
+  freed[v] := freed[v] + 1;
+end;
+
+procedure end_hold(w: warp_t);
+begin
+  hold[w].valid := false;
+  undefine hold[w].op;
+  undefine hold[w].res;
+end;
+
+-- The LSU hears of a drop in its cycle. A wake the dropped entry held goes to the next waiter.
+procedure lsu_drop(w: warp_t; i: op_t);
+begin
+  if hold[w].valid & hold[w].op = i then
+    if PASS_UNUSED_WAKE then give_back(hold[w].res); end;
+    end_hold(w);
   end;
-  warp[w].next := warp[w].next + 1;
-  warp[w].mem := MI_IDLE;
-  warp[w].early := false;
+  if DROP_ENDS_WAIT & exists x: rank_t do x < waiters & waitq[x] = w end then
+    if wait_op[w] = i then remove_waiter(w); end;
+  end;
 end;
 
 -- START
@@ -493,30 +608,39 @@ startstate
 begin
   for w: warp_t do
     warp[w].next := 0;
-    warp[w].mem := MI_IDLE;
-    undefine warp[w].res;
-    warp[w].early := false;
+    warp[w].oldest := 0;
+    warp[w].abort := false;
     for l: line_t do
       warp[w].floor[l] := 0;
       warp[w].wpend[l] := 0;
     end;
     for i: op_t do
       warp[w].ops[i].st := OP_NONE;
+      undefine warp[w].ops[i].at;
       undefine warp[w].ops[i].kind;
       undefine warp[w].ops[i].line;
       undefine warp[w].ops[i].got;
       undefine warp[w].ops[i].floor;
       undefine warp[w].ops[i].pend;
       undefine warp[w].ops[i].ceil;
+      report[w][i].valid := false;
+      undefine report[w][i].res;
     end;
-    evt[w].kind := EV_NONE;
-    undefine evt[w].res;
-    undefine evt[w].stale;
+    undefine wait_res[w];
+    undefine wait_op[w];
+    wake_sig[w] := false;
+    hold[w].valid := false;
+    undefine hold[w].op;
+    undefine hold[w].res;
   end;
-  for i: rank_t do
-    undefine waitq[i];
+  abort_left := ABORTS;
+  for x: rank_t do
+    undefine waitq[x];
   end;
   waiters := 0;
+  for v: res_t do
+    freed[v] := 0;
+  end;
 
   for l: line_t do
     cache[l].valid := false;
@@ -525,12 +649,7 @@ begin
     acked[l] := 0;
   end;
   for m: mshr_t do
-    mshr[m].valid := false;
-    undefine mshr[m].line;
-    undefine mshr[m].ar_sent;
-    undefine mshr[m].fence_wait;
-    undefine mshr[m].stale;
-    undefine mshr[m].behind;
+    free_mshr(m);
     ar[m].valid := false;
     undefine ar[m].line;
     r[m].valid := false;
@@ -573,6 +692,7 @@ begin
   rspcount := 0;
   held := false;
   undefine held_warp;
+  undefine held_op;
   for f: fq_t do
     undefine fq[f].warp;
     undefine fq[f].op;
@@ -583,201 +703,436 @@ begin
   undefine ended;
 end;
 
--- L1D REQUEST
--- The line request is taken in the step that issues or replays it. Nothing else of the warp
--- can happen in between, so this loses no ordering.
-procedure l1d_request(w: warp_t);
-var i: op_t;
-var l: line_t;
+-- LSU REQUEST
+-- The request stage checks the number and the L1D decides in one step. A warp's instructions
+-- come here oldest first, and acceptance is seen by the scheduler at once, so it is no message.
+procedure lsu_request(w: warp_t; i: op_t);
 var k: kind_t;
+var l: line_t;
 var placed: boolean;
+var refused: boolean;
+var res: res_t;
+var stalled: boolean;
+var hit: boolean;
+var unit_taken: boolean;
+var wt_taken: boolean;
+var prt_taken: boolean;
+var table_res: res_t;
+var load_queued: boolean;
+var store_queued: boolean;
+var held_taken: boolean;
+var table_full: boolean;
+var table_filled: boolean;
+var matched: boolean;
+var blocked: boolean;
+var took: boolean;
+var room: unit_t;
 begin
-  assert evt[w].kind = EV_NONE "request while the last refusal is unread";
-  i := warp[w].next;
+  assert warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_LSU
+    "request for an instruction not sent to the LSU";
+  assert !report[w][i].valid "request while its last refusal is on its way";
   k := warp[w].ops[i].kind;
+  refused := false;
+  stalled := false;
+  hit := false;
+  unit_taken := false;
+  wt_taken := false;
+  prt_taken := false;
+  load_queued := false;
+  store_queued := false;
+  held_taken := false;
+  table_full := false;
+  table_filled := false;
+  if TABLE_WAITS_ENTRY then table_res := RES_PRT; else table_res := RES_MSHR; end;
+  matched := hold[w].valid & hold[w].op = i;
 
-  switch k
-  case LD:
-    l := warp[w].ops[i].line;
-    if cache[l].valid then
+  cover "request refused behind an older refusal" i != warp[w].oldest;
+  if ORDER_CHECK & i != warp[w].oldest then
+    refused := true;
+    res := RES_BEHIND;
+  else
+    switch k
+    case LD:
+      l := warp[w].ops[i].line;
+      if cache[l].valid then
+        hit := true;
+      elsif line_queued(l) then
+        load_queued := true;
+        refused := true;
+        res := RES_MSHR;
+      elsif line_has_fresh_mshr(l) then
+        if prt_free() then
+          prt_taken := true;
+          snapshot(w, i);
+          add_prt(w, i, l);
+        else
+          refused := true;
+          res := table_res;
+        end;
+      elsif !prt_free() then
+        table_full := true;
+        table_filled := prt_all_filled();
+        refused := true;
+        res := table_res;
+      else
+        -- A new MSHR or queue slot leaves the reserved units to the replays that hold them.
+        room := units();
+        if matched & hold[w].res = RES_MSHR then
+          assert room > 0 "held unit taken by another request";
+          held_taken := true;
+        end;
+        blocked := HOLD_UNITS & !(matched & hold[w].res = RES_MSHR)
+                   & room <= holds_of() + freed[RES_MSHR];
+        cover "miss refused for a held unit" LINES < 3 | MSHRS > 1 | blocked & room > 0;
+        placed := false;
+        if !blocked then
+          for m: mshr_t do
+            if !placed & !mshr[m].valid then
+              mshr[m].valid := true;
+              mshr[m].line := l;
+              mshr[m].ar_sent := false;
+              mshr[m].fence_wait := false;
+              mshr[m].stale := false;
+              mshr[m].behind := false;
+              placed := true;
+            end;
+          end;
+          for q: queue_t do
+            if !placed & !queue[q].valid then
+              queue[q].valid := true;
+              queue[q].line := l;
+              queue[q].fence_wait := false;
+              placed := true;
+            end;
+          end;
+        end;
+        if placed then
+          unit_taken := true;
+          prt_taken := true;
+          cover "miss queued" line_queued(l);
+          cover "miss beside a stale MSHR of its line"
+            exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
+          cover "second MSHR for a line" MSHRS < 2 | !line_queued(l)
+            & exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
+          cover "AR held behind a write or atomic" line_has_mshr(l) & line_writes(l);
+          snapshot(w, i);
+          add_prt(w, i, l);
+        else
+          refused := true;
+          res := RES_MSHR;
+        end;
+      end;
+
+    case ST:
+      l := warp[w].ops[i].line;
+      if REFUSE_STORE_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
+        store_queued := line_queued(l);
+        refused := true;
+        res := RES_ORDER;
+      elsif wtrack[WTRACK - 1].valid then
+        cover "store refused for the write tracker" true;
+        refused := true;
+        res := RES_WTRACK;
+      else
+        if EVICT_ON_WRITE then
+          cache[l].valid := false;
+          undefine cache[l].data;
+        end;
+        placed := false;
+        for t: wtrack_t do
+          if !placed & !wtrack[t].valid then
+            wtrack[t].valid := true;
+            wtrack[t].warp := w;
+            wtrack[t].op := i;
+            wtrack[t].line := l;
+            wtrack[t].done := false;
+            wtrack[t].fence_wait := false;
+            placed := true;
+          end;
+        end;
+        wt_taken := true;
+        warp[w].wpend[l] := warp[w].wpend[l] + 1;
+      end;
+
+    case AMO, AMO_AQ:
+      l := warp[w].ops[i].line;
+      if REFUSE_ATOMIC_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
+        cover "atomic refused behind a miss" true;
+        refused := true;
+        res := RES_ORDER;
+      elsif atomq[ATOMQ - 1].valid then
+        -- A full atomic queue holds the request at the L1D input, and every warp behind it.
+        cover "atomic held for the atomic queue" true;
+        stalled := true;
+        held := true;
+        held_warp := w;
+        held_op := i;
+      else
+        if EVICT_ON_WRITE then
+          cache[l].valid := false;
+          undefine cache[l].data;
+        end;
+        placed := false;
+        for a: atomq_t do
+          if !placed & !atomq[a].valid then
+            atomq[a].valid := true;
+            atomq[a].warp := w;
+            atomq[a].op := i;
+            atomq[a].line := l;
+            atomq[a].aq := (k = AMO_AQ);
+            atomq[a].done := false;
+            atomq[a].fence_wait := false;
+            placed := true;
+          end;
+        end;
+        snapshot(w, i);
+        warp[w].wpend[l] := warp[w].wpend[l] + 1;
+      end;
+
+    case FENCE:
+      assert !in_flight(w, ST) & !in_flight(w, AMO) & !in_flight(w, AMO_AQ)
+        "FENCE reached the L1D with writes of its warp in flight";
+      queue_fence(w, i);
+    end;
+  end;
+
+  -- OUTCOME
+  if stalled then
+    return;
+  end;
+  -- Two MSHRs and two lines never queue a miss or run out of units, and three instructions
+  -- never fill the pending-request table.
+  cover "load refused behind a queued miss of its line" LINES <= MSHRS | load_queued;
+  cover "store refused behind a queued miss" LINES <= MSHRS | store_queued;
+  cover "held replay takes its unit" LINES <= MSHRS | TOTAL <= PRT | held_taken;
+  cover "refused for the pending-request table" TOTAL <= PRT | table_full;
+  cover "refused for a table of filled requests" TOTAL <= PRT | table_filled;
+  if refused then
+    report[w][i].valid := true;
+    report[w][i].res := res;
+    -- The LSU records the warp as the youngest waiter on the resource.
+    if res != RES_BEHIND then
+      assert !exists x: rank_t do x < waiters & waitq[x] = w end "two waiters of one warp";
+      waitq[waiters] := w;
+      waiters := waiters + 1;
+      wait_res[w] := res;
+      wait_op[w] := i;
+    end;
+  else
+    for j: op_t do
+      if j < i then
+        assert accepted(w, j) "accepted while an older instruction of its warp is unaccepted";
+      end;
+    end;
+    if hit then
       snapshot(w, i);
       capture(w, i, cache[l].data);
-      accept(w, true);
-    elsif line_queued(l) then
-      cover "load refused behind a queued miss of its line" true;
-      refuse(w, RES_MSHR);
-    elsif line_has_fresh_mshr(l) then
-      if prt_free() then
-        snapshot(w, i);
-        add_prt(w, i, l);
-        accept(w, false);
-      else
-        refuse(w, RES_MSHR);
-      end;
-    elsif !prt_free() then
-      cover "refused for the pending-request table" true;
-      refuse(w, RES_MSHR);
-    else
-      placed := false;
-      for m: mshr_t do
-        if !placed & !mshr[m].valid then
-          mshr[m].valid := true;
-          mshr[m].line := l;
-          mshr[m].ar_sent := false;
-          mshr[m].fence_wait := false;
-          mshr[m].stale := false;
-          mshr[m].behind := false;
-          placed := true;
-        end;
-      end;
-      for q: queue_t do
-        if !placed & !queue[q].valid then
-          queue[q].valid := true;
-          queue[q].line := l;
-          queue[q].fence_wait := false;
-          placed := true;
-        end;
-      end;
-      if placed then
-        cover "miss queued" line_queued(l);
-        cover "miss beside a stale MSHR of its line"
-          exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
-        cover "second MSHR for a line" MSHRS < 2 | !line_queued(l)
-          & exists m: mshr_t do mshr[m].valid & mshr[m].stale & mshr[m].line = l end;
-        cover "AR held behind a write or atomic" line_has_mshr(l) & line_writes(l);
-        snapshot(w, i);
-        add_prt(w, i, l);
-        accept(w, false);
-      else
-        refuse(w, RES_MSHR);
-      end;
     end;
-
-  case ST:
-    l := warp[w].ops[i].line;
-    if REFUSE_STORE_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
-      cover "store refused behind a queued miss" line_queued(l);
-      refuse(w, RES_ORDER);
-    elsif wtrack[WTRACK - 1].valid then
-      cover "store refused for the write tracker" true;
-      refuse(w, RES_WTRACK);
-    else
-      if EVICT_ON_WRITE then
-        cache[l].valid := false;
-        undefine cache[l].data;
-      end;
-      placed := false;
-      for t: wtrack_t do
-        if !placed & !wtrack[t].valid then
-          wtrack[t].valid := true;
-          wtrack[t].warp := w;
-          wtrack[t].op := i;
-          wtrack[t].line := l;
-          wtrack[t].done := false;
-          wtrack[t].fence_wait := false;
-          placed := true;
-        end;
-      end;
-      warp[w].wpend[l] := warp[w].wpend[l] + 1;
-      accept(w, false);
+    warp[w].ops[i].st := OP_ACCEPTED;
+    undefine warp[w].ops[i].at;
+    warp[w].oldest := warp[w].oldest + 1;
+    if hit then
+      retire(w, i);
     end;
+  end;
 
-  case AMO, AMO_AQ:
-    l := warp[w].ops[i].line;
-    if REFUSE_ATOMIC_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
-      cover "atomic refused behind a miss" true;
-      refuse(w, RES_ORDER);
-    elsif atomq[ATOMQ - 1].valid then
-      cover "atomic held for the atomic queue" true;
-      warp[w].mem := MI_HELD;
-      held := true;
-      held_warp := w;
-    else
-      if EVICT_ON_WRITE then
-        cache[l].valid := false;
-        undefine cache[l].data;
-      end;
-      placed := false;
-      for a: atomq_t do
-        if !placed & !atomq[a].valid then
-          atomq[a].valid := true;
-          atomq[a].warp := w;
-          atomq[a].op := i;
-          atomq[a].line := l;
-          atomq[a].aq := (k = AMO_AQ);
-          atomq[a].done := false;
-          atomq[a].fence_wait := false;
-          placed := true;
-        end;
-      end;
-      snapshot(w, i);
-      warp[w].wpend[l] := warp[w].wpend[l] + 1;
-      accept(w, false);
+  -- A hold ends when its request is decided, whatever the outcome. A replay that takes no
+  -- entry of the resource it was woken for passes the wake to the next waiter.
+  if matched then
+    took := !refused
+            & ((hold[w].res = RES_MSHR & unit_taken) | (hold[w].res = RES_PRT & prt_taken)
+               | (hold[w].res = RES_WTRACK & wt_taken));
+    cover "woken replay refused again" refused;
+    cover "woken replay takes no entry of its resource" !refused & !took;
+    if PASS_UNUSED_WAKE & !took then
+      give_back(hold[w].res);
     end;
-
-  case FENCE:
-    assert !in_flight(w, ST) & !in_flight(w, AMO) & !in_flight(w, AMO_AQ)
-      "FENCE reached the L1D with writes of its warp in flight";
-    queue_fence(w, i);
-    accept(w, false);
+    end_hold(w);
   end;
 end;
 
--- SCHEDULER
+-- SCHEDULER ISSUE
+function can_issue(w: warp_t): boolean;
+begin
+  return !warp[w].abort & warp[w].next < OPS & issued_total() < TOTAL
+       & unaccepted(w) < INFLIGHT & !has_entry(w) & !pending(w, FENCE);
+end;
+
+procedure issue_op(w: warp_t; k: kind_t);
+begin
+  alias o: warp[w].ops[warp[w].next] do
+    o.st := OP_ISSUED;
+    o.at := AT_COLLECT;
+    o.kind := k;
+  end;
+  warp[w].next := warp[w].next + 1;
+end;
+
 ruleset w: warp_t; k: kind_t; l: line_t do
   -- An atomic may issue behind an aq atomic of its warp, whose fence is then queued.
   rule "issue"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & k != FENCE & !in_flight(w, FENCE) & !held
-    & ((k = LD | k = ST) -> !in_flight(w, AMO) & !in_flight(w, AMO_AQ))
-    & (is_atomic(k) -> !in_flight(w, ST) & !in_flight(w, LD))
-    & issued_total() < TOTAL
+    can_issue(w) & k != FENCE
+    & ((k = LD | k = ST) -> !pending(w, AMO) & !pending(w, AMO_AQ))
+    & (is_atomic(k) -> unaccepted(w) = 0 & !in_flight(w, ST) & !in_flight(w, LD))
   ==>
   begin
-    alias o: warp[w].ops[warp[w].next] do
-      o.st := OP_ISSUED;
-      o.kind := k;
-      o.line := l;
-    end;
-    l1d_request(w);
+    warp[w].ops[warp[w].next].line := l;
+    issue_op(w, k);
   end;
 end;
 
 ruleset w: warp_t do
   rule "issue FENCE"
-    warp[w].mem = MI_IDLE & warp[w].next < OPS & !any_in_flight(w) & !held
-    & issued_total() < TOTAL
+    can_issue(w) & warp_empty(w)
   ==>
   begin
-    warp[w].ops[warp[w].next].st := OP_ISSUED;
-    warp[w].ops[warp[w].next].kind := FENCE;
-    l1d_request(w);
+    issue_op(w, FENCE);
   end;
 
-  rule "scheduler takes refusal"
-    evt[w].kind = EV_REFUSE
+  -- The staging register passes a warp's collected instructions oldest first. The choice
+  -- between warps is free.
+  rule "LSU takes a request"
+    !held & collected(w) < OPS
+  ==>
+  var i: op_t;
+  begin
+    i := collected(w);
+    cover "second instruction of a warp sent before the first is accepted"
+      exists j: op_t do j < i & warp[w].ops[j].st = OP_ISSUED end;
+    warp[w].ops[i].at := AT_LSU;
+    lsu_request(w, i);
+  end;
+
+  -- The abort rises while the warp has an unaccepted instruction and stays high.
+  rule "abort"
+    abort_left > 0 & !warp[w].abort & unaccepted(w) > 0
   ==>
   begin
-    assert warp[w].mem = MI_SENT "refusal for a warp with no request";
-    if evt[w].stale then
-      warp[w].mem := MI_WOKEN;
-      warp[w].early := true;
-    else
-      warp[w].mem := MI_WAIT;
-      warp[w].res := evt[w].res;
-      waitq[waiters] := w;
-      waiters := waiters + 1;
+    warp[w].abort := true;
+    abort_left := abort_left - 1;
+  end;
+
+  rule "abort drops replay entries"
+    warp[w].abort & has_entry(w)
+  ==>
+  begin
+    for i: op_t do
+      if is_entry(w, i) then
+        drop(w, i);
+        lsu_drop(w, i);
+      end;
     end;
-    evt[w].kind := EV_NONE;
-    undefine evt[w].res;
-    undefine evt[w].stale;
   end;
 
-  rule "replay"
-    warp[w].mem = MI_WOKEN & !held
+  -- wake[l] comes with its refusal or after it.
+  rule "scheduler takes wake"
+    wake_sig[w]
+    & !exists i: op_t do report[w][i].valid & report[w][i].res != RES_BEHIND end
   ==>
   begin
-    l1d_request(w);
+    wake_sig[w] := false;
+    if !warp[w].abort then
+      assert exists i: op_t do warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT end
+        "wake for a warp with no waiting entry";
+      for i: op_t do
+        if warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT then
+          warp[w].ops[i].at := AT_WOKEN;
+        end;
+      end;
+    end;
   end;
+end;
+
+ruleset w: warp_t; i: op_t do
+  rule "scheduler takes refusal"
+    report[w][i].valid
+  ==>
+  var res: res_t;
+  begin
+    res := report[w][i].res;
+    report[w][i].valid := false;
+    undefine report[w][i].res;
+    assert warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_LSU
+      "refusal for an instruction that the scheduler has not sent";
+    if warp[w].abort then
+      drop(w, i);
+      lsu_drop(w, i);
+    elsif res = RES_BEHIND then
+      if !BEHIND_WAITS_OLDEST | i = warp[w].oldest then
+        cover "behind refusal woken at its arrival" true;
+        warp[w].ops[i].at := AT_WOKEN;
+      else
+        warp[w].ops[i].at := AT_BEHIND;
+      end;
+    elsif wake_sig[w] then
+      cover "refusal woken at its arrival" true;
+      wake_sig[w] := false;
+      warp[w].ops[i].at := AT_WOKEN;
+    else
+      warp[w].ops[i].at := AT_WAIT;
+    end;
+  end;
+
+  rule "scheduler wakes a behind entry"
+    warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_BEHIND & i = warp[w].oldest
+    & !warp[w].abort
+  ==>
+  begin
+    warp[w].ops[i].at := AT_WOKEN;
+  end;
+
+  -- A woken entry replays into a collector unit with priority over issue.
+  rule "replay"
+    warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WOKEN & !warp[w].abort
+  ==>
+  begin
+    for j: op_t do
+      if j < i then
+        assert !(warp[w].ops[j].st = OP_ISSUED & (report[w][j].valid | is_entry(w, j)))
+          "replay entry left ahead of an older one";
+      end;
+    end;
+    warp[w].ops[i].at := AT_COLLECT;
+  end;
+end;
+
+-- LSU WAKE-UP
+-- The counts of frees and of wakes given back wake the oldest waiters of their resource, and
+-- every order waiter on an MSHR free. A woken MSHR waiter holds a unit until its replay is
+-- decided. The counts not used free their units.
+rule "LSU wakes waiters"
+  exists v: res_t do freed[v] > 0 end
+==>
+var seen: array[res_t] of 0..WARPS;
+var woken: array[warp_t] of boolean;
+var u: warp_t;
+var v: res_t;
+begin
+  for x: res_t do seen[x] := 0; end;
+  for x: warp_t do woken[x] := false; end;
+  for x: rank_t do
+    if x < waiters then
+      u := waitq[x];
+      v := wait_res[u];
+      if (ORDER_WAKES_ALL & v = RES_ORDER & freed[RES_ORDER] > 0) | seen[v] < freed[v] then
+        assert !wake_sig[u] "two wakes on their way to one warp";
+        cover "waiter on the pending-request table woken"
+          !TABLE_WAITS_ENTRY | TOTAL <= PRT | v = RES_PRT;
+        woken[u] := true;
+        wake_sig[u] := true;
+        if !(ORDER_WAKES_ALL & v = RES_ORDER) then
+          hold[u].valid := true;
+          hold[u].op := wait_op[u];
+          hold[u].res := v;
+        end;
+      end;
+      seen[v] := seen[v] + 1;
+    end;
+  end;
+  for x: warp_t do
+    if woken[x] then remove_waiter(x); end;
+  end;
+  for x: res_t do freed[x] := 0; end;
 end;
 
 -- The held atomic blocks the L1D input for every warp until the atomic queue has room.
@@ -785,11 +1140,14 @@ rule "held atomic retried"
   held & !atomq[ATOMQ - 1].valid
 ==>
 var w: warp_t;
+var i: op_t;
 begin
   w := held_warp;
+  i := held_op;
   held := false;
   undefine held_warp;
-  l1d_request(w);
+  undefine held_op;
+  lsu_request(w, i);
 end;
 
 -- MISS PATH
@@ -817,6 +1175,7 @@ ruleset m: mshr_t do
   end;
 
   -- R data of different IDs come back in any order; the model gives the last beat only.
+  -- The freed MSHR, or the queue slot of the head that takes it, is one allocation unit.
   rule "R last beat"
     r[m].valid
   ==>
@@ -861,16 +1220,14 @@ ruleset m: mshr_t do
         end;
       end;
       free_queue_head();
-      wake(RES_MSHR, 1);
     end;
-    if ORDER_WAKES_ALL then
-      wake(RES_ORDER, WARPS);
-    else
-      wake(RES_ORDER, 1);
-    end;
+    give_back(RES_MSHR);
+    give_back(RES_ORDER);
   end;
 end;
 
+-- The fill buffer writes one request back at a time, so a request may stay long after its
+-- MSHR has freed.
 ruleset p: prt_t do
   rule "fill buffer answers"
     prt[p].valid & prt[p].filled
@@ -886,7 +1243,7 @@ ruleset p: prt_t do
     undefine prt[p].mshr;
     undefine prt[p].filled;
     undefine prt[p].data;
-    wake(RES_MSHR, 1);
+    if TABLE_WAITS_ENTRY then give_back(RES_PRT); end;
   end;
 end;
 
@@ -924,7 +1281,7 @@ begin
   undefine wtrack[WTRACK - 1].line;
   undefine wtrack[WTRACK - 1].done;
   undefine wtrack[WTRACK - 1].fence_wait;
-  wake(RES_WTRACK, 1);
+  give_back(RES_WTRACK);
 end;
 
 -- ATOMIC PORT
@@ -979,7 +1336,6 @@ begin
   else
     retire(w, i);
   end;
-  wake(RES_PORT, 1);
 end;
 
 -- FENCE
@@ -1053,9 +1409,8 @@ ruleset l: line_t do
   end;
 end;
 
--- Every other rule uses up an issue, a free or a message, so the graph has no cycle and a
--- state with nothing enabled is a deadlock. The end state alternates so that neither stuck nor
--- stuttering detection takes it for one.
+-- The end state alternates so that neither stuck nor stuttering detection takes it for a
+-- deadlock.
 rule "all retired"
   all_done()
 ==>
@@ -1091,35 +1446,12 @@ invariant "no fresh MSHR holds data older than an invalidation"
     (mshr[m].valid & !mshr[m].stale) -> !mshr[m].behind
   end;
 
-invariant "every waiting request is in the queue of waiters once"
-  forall w: warp_t do
-    (warp[w].mem = MI_WAIT) =
-      (exists i: rank_t do i < waiters & waitq[i] = w end)
-  end;
-
--- Two covers hold trivially at sizes where the case cannot arise.
-cover "refused with every MSHR and queue entry busy"
-  LINES <= MSHRS + QUEUE
-  | exists w: warp_t do
-      evt[w].kind = EV_REFUSE & evt[w].res = RES_MSHR
-      & (forall m: mshr_t do mshr[m].valid end) & (forall q: queue_t do queue[q].valid end)
-    end;
-
-cover "two refills in flight"
-  MSHRS < 2
-  | exists m: mshr_t do exists n: mshr_t do
-      m != n & mshr[m].valid & mshr[m].ar_sent & mshr[n].valid & mshr[n].ar_sent
-    end end;
-
 invariant "pending requests wait on the miss of their own line until filled"
   forall p: prt_t do
     (prt[p].valid & !prt[p].filled)
     -> (prt[p].linked & mshr[prt[p].mshr].valid & mshr[prt[p].mshr].line = prt[p].line)
        | (!prt[p].linked & line_queued(prt[p].line))
   end;
-
-cover "stale MSHR with data older than its invalidation"
-  exists m: mshr_t do mshr[m].valid & mshr[m].behind end;
 
 -- The fence that marks an MSHR stale has waited for the older stale MSHRs, so the L1D keeps
 -- one stale MSHR index per held AR.
@@ -1129,6 +1461,102 @@ invariant "at most one stale MSHR per line"
     -> mshr[m].line != mshr[n].line
   end end;
 
+-- ORDER AND REPLAY
+invariant "no instruction is accepted while an older one of its warp is unaccepted"
+  forall w: warp_t do forall i: op_t do forall j: op_t do
+    (i < j & accepted(w, j)) -> accepted(w, i)
+  end end end;
+
+invariant "a warp's acceptances follow its issue sequence"
+  forall w: warp_t do forall i: op_t do
+    accepted(w, i) = (i < warp[w].oldest)
+  end end;
+
+invariant "only the oldest unaccepted instruction waits on an L1D resource"
+  forall w: warp_t do forall i: op_t do
+    ((warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT)
+     | (report[w][i].valid & report[w][i].res != RES_BEHIND))
+    -> i = warp[w].oldest
+  end end;
+
+invariant "a warp has at most one woken entry"
+  forall w: warp_t do forall i: op_t do forall j: op_t do
+    (i != j & warp[w].ops[i].st = OP_ISSUED & warp[w].ops[j].st = OP_ISSUED)
+    -> !(warp[w].ops[i].at = AT_WOKEN & warp[w].ops[j].at = AT_WOKEN)
+  end end end;
+
+invariant "every waiter record is for a waiting instruction"
+  forall x: rank_t do
+    x < waiters
+    -> warp[waitq[x]].ops[wait_op[waitq[x]]].st = OP_ISSUED
+       & (report[waitq[x]][wait_op[waitq[x]]].valid
+          | warp[waitq[x]].ops[wait_op[waitq[x]]].at = AT_WAIT)
+  end;
+
+-- An aborting warp's entries are dropped, so they need no wake.
+invariant "every waiting entry has a waiter record or a wake on its way"
+  forall w: warp_t do forall i: op_t do
+    (warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_WAIT & !warp[w].abort)
+    -> wake_sig[w] | exists x: rank_t do x < waiters & waitq[x] = w end
+  end end;
+
+-- HELD UNITS
+invariant "every hold belongs to its warp's replay"
+  forall w: warp_t do
+    hold[w].valid
+    -> hold[w].op = warp[w].oldest
+       & warp[w].ops[hold[w].op].st = OP_ISSUED
+       & (warp[w].ops[hold[w].op].at != AT_WAIT | wake_sig[w] | warp[w].abort)
+       & warp[w].ops[hold[w].op].at != AT_BEHIND
+  end;
+
+invariant "reserved units never exceed the free units"
+  holds_of() + freed[RES_MSHR] <= units();
+
+-- Some covers hold trivially at sizes where the case cannot arise.
+cover "refused with every MSHR and queue entry busy"
+  LINES <= MSHRS + QUEUE
+  | exists w: warp_t do exists i: op_t do
+      report[w][i].valid & report[w][i].res = RES_MSHR
+      & (forall m: mshr_t do mshr[m].valid end) & (forall q: queue_t do queue[q].valid end)
+    end end;
+
+cover "two refills in flight"
+  MSHRS < 2
+  | exists m: mshr_t do exists n: mshr_t do
+      m != n & mshr[m].valid & mshr[m].ar_sent & mshr[n].valid & mshr[n].ar_sent
+    end end;
+
+cover "stale MSHR with data older than its invalidation"
+  exists m: mshr_t do mshr[m].valid & mshr[m].behind end;
+
 cover "AR held behind a stale MSHR of its line"
   MSHRS < 2
   | exists m: mshr_t do mshr[m].valid & !mshr[m].ar_sent & behind_stale(m) end;
+
+cover "two instructions of one warp unaccepted"
+  exists w: warp_t do unaccepted(w) = 2 end;
+
+cover "behind entry waiting"
+  exists w: warp_t do exists i: op_t do
+    warp[w].ops[i].st = OP_ISSUED & warp[w].ops[i].at = AT_BEHIND
+  end end;
+
+-- The abort covers are states from which the drop must follow, so that a run without aborts
+-- can pass them trivially.
+cover "abort with a replay entry"
+  ABORTS = 0 | exists w: warp_t do warp[w].abort & has_entry(w) end;
+
+cover "abort with a refusal on its way"
+  ABORTS = 0 | exists w: warp_t do exists i: op_t do warp[w].abort & report[w][i].valid end end;
+
+cover "abort with a woken entry"
+  ABORTS = 0 | exists w: warp_t do warp[w].abort & hold[w].valid end;
+
+cover "abort with a wake on its way"
+  ABORTS = 0 | exists w: warp_t do warp[w].abort & wake_sig[w] end;
+
+cover "younger instruction left behind a dropped one"
+  ABORTS = 0 | exists w: warp_t do exists i: op_t do exists j: op_t do
+    j < i & warp[w].ops[j].st = OP_DROPPED & warp[w].ops[i].st = OP_ISSUED
+  end end end;
