@@ -26,28 +26,51 @@ not its warp's oldest unaccepted one. The pipeline model now has that flow, with
 entries of each warp, the hold of a freed MSHR or queue slot for the replay it woke, and
 aborts. It found that a wake given to an entry that an abort then drops is lost, so that a
 waiter of another CTA can wait for good (traces N and O). The model passes with a rule that
-hands such a wake to the next waiter, and the microarchitecture notes now have that rule. The
-message model still has the earlier flow of one memory instruction per warp.
+hands such a wake to the next waiter, and the microarchitecture notes now have that rule.
+
+The message model was then brought to the same flow. It found that a load refused for a full
+pending-request table can wait for good, because the notes wake it only by MSHR frees and the
+table can be full of filled requests that wait for the writeback while no MSHR is open (trace
+P). The model passes with such a load waiting for a freed table entry instead
+(``TABLE_WAITS_ENTRY``), which is not yet in the notes or the RTL. The pipeline model answers
+every filled request in the cycle after its fill, so it cannot reach this case.
 
 Message model
 -------------
 
 Each warp has one thread, which issues a nondeterministic sequence of loads, stores,
-atomics, atomics with aq and FENCEs to any line. The scheduler applies the holds of the
-microarchitecture notes: a load or store waits for the warp's atomics, an atomic waits for the
-warp's stores and loads, a FENCE issues only into an empty warp, and a warp has one memory
-instruction between issue and acceptance and one replay entry. An atomic may issue behind an
-aq atomic of its warp that is still waiting for its fence.
+atomics, atomics with aq and FENCEs to any line, numbered in issue order. The scheduler
+applies the holds of the microarchitecture notes: a warp issues while fewer than four of its
+memory instructions are unaccepted and it has no replay entry, a load or store waits for the
+warp's atomics, an atomic waits until every instruction of the warp is accepted and its stores
+and load misses are done, and a FENCE issues only into an empty warp. An atomic may issue
+behind an aq atomic of its warp that is still waiting for its fence. An issued or replayed
+instruction waits in its collector unit, and the LSU takes the warp's oldest one there. The
+choice between warps is free.
 
-The L1D takes a line request in one step and either accepts it (hit, merge into an MSHR, new
-MSHR, new queued miss, write-tracker entry, atomic entry, FENCE) or refuses it with its
-resource (MSHR, write tracker, order). A load whose line has a queued miss is refused for the
-MSHR resource. An atomic that finds the atomic queue full is held at the L1D input, which
-blocks every warp's line requests until the queue has room. The refusal travels back as a
-message. A free of its resource while it travels marks it stale, which stands for
-``refuse_seq`` differing from the scheduler's sum at arrival. Waiters are woken oldest first,
-one per freed entry, except order waiters, which are all woken by each MSHR free. MSHR
-waiters are woken by each freed pending request and each miss-queue dequeue.
+The LSU's order check and the L1D decide a request in one step. A request whose instruction is
+not its warp's oldest unaccepted one is refused with ``WAIT_BEHIND``. Any other is accepted
+(hit, merge into an MSHR, new MSHR, new queued miss, write-tracker entry, atomic entry, FENCE)
+or refused with its resource (MSHR, pending-request table, write tracker, order). A load whose
+line has a queued miss is refused for the MSHR resource. An atomic that finds the atomic queue
+full is held at the L1D input, which blocks every warp's line requests until the queue has
+room. An acceptance is seen by the scheduler in the same step and raises the warp's
+oldest-unaccepted count.
+
+A refusal joins the LSU's waiters as the youngest of its resource, unless it is
+``WAIT_BEHIND``, and travels to the scheduler as a message that carries its instruction's
+number. The scheduler makes it a replay entry. A ``WAIT_BEHIND`` entry is woken once its number
+is the oldest unaccepted one, and an entry on an L1D resource is woken by ``wake[l]``, which
+is a second message and arrives with the refusal or after it. A woken entry replays into a
+collector unit. The L1D's frees are counted per resource (an MSHR free counts one allocation
+unit and one order wake, a B response one write-tracker wake, a written-back pending request
+one table wake), and a later step of the LSU applies the counts not yet applied to the oldest
+waiters and to every order waiter. A woken waiter holds its resource until its replay is
+decided, and for the MSHR resource that hold reserves an allocation unit. A replay that takes
+no entry of the resource it was woken for, or whose entry is dropped, gives the wake back to
+the count. The abort of a warp may rise while it has an unaccepted instruction (``ABORTS``
+warps in all). The scheduler then drops its entries and every refusal of the warp that
+arrives, and the LSU clears the warp's waiter record and gives back its hold in the same step.
 
 FENCEs and the fences of aq atomics enter one fence queue in order (four entries, as in the
 LSU). The L1D runs the head alone. When it starts it marks the MSHRs, queued misses, writes and
@@ -70,10 +93,12 @@ L2 performs them and answers them in order, and the write tracker frees in order
 port is in order. Another core may write any line at any time, which exercises the FENCE and
 aq rules.
 
-The scheduler and the refusal path of this model are those of the flow before several memory
-instructions per warp were allowed. A refusal carries ``refuse_seq`` as a sum of wake counts,
-and an MSHR waiter is woken by each freed pending request and dequeue. The model has not been
-brought to the new flow, which the pipeline model checks alone.
+The fill buffer writes back its requests one at a time and at any later step, which stands
+for its rate of one writeback a cycle and for a collector that takes the writeback late. The
+counts are likewise applied at any later step, not in the next cycle, and refusals of one warp
+may arrive in any order. These give the checker more orders than the design has. Trace P needs
+a writeback that comes late, which the design allows. A ``WAIT_BEHIND`` entry can also be woken
+at its arrival here, which the design reaches only through a check-stage hand-over.
 
 Pipeline model
 --------------
@@ -153,11 +178,11 @@ show which of them the checker needs.
 Properties
 ----------
 
-Both models check the same properties of the memory path, and the pipeline model also checks
-the order and replay rules. A message or response that its receiver does not
-expect fails an assertion (R data for an MSHR with no read out, a B or atomic response with
-nothing outstanding, a report for a warp with no request, an ARID reused while its read is
-outstanding).
+Both models check the same properties of the memory path and the same order and replay
+rules. A message or response that its receiver does not expect fails an assertion (R data for
+an MSHR with no read out, a B or atomic response with nothing outstanding, a refusal for an
+instruction that the scheduler has not sent, a wake for a warp with no waiting entry, an ARID
+reused while its read is outstanding).
 
 - Ownership: no line has two fresh MSHRs, two queued misses or one of each, no line is
   installed while it has a fresh MSHR or a queued miss, and every pending request waits on the
@@ -181,21 +206,23 @@ outstanding).
 - Retirement: every instruction retires exactly once and never before its acceptance. An
   instruction of an aborting warp retires once, as accepted or as dropped, and only a refused
   instruction of an aborting warp is dropped.
-- Order of acceptance (pipeline model): no instruction is accepted while an older memory
+- Order of acceptance: no instruction is accepted while an older memory
   instruction of its warp is unaccepted, checked at each acceptance and in every state, and a
   warp's accepted instructions are exactly those below its oldest-unaccepted count, so its
   acceptances follow its issue sequence.
-- Replay entries (pipeline model): a warp's entries leave the replay queue in sequence order
+- Replay entries: a warp's entries leave the replay queue in sequence order
   (checked at each replay), a warp has at most one woken entry, only its oldest unaccepted
   instruction waits on an L1D resource, every LSU waiter record belongs to a refused or
   waiting instruction, and every waiting entry has a waiter record or a wake on its way.
-- Held units (pipeline model): a hold belongs to its warp's oldest unaccepted instruction while
+- Held units: a hold belongs to its warp's oldest unaccepted instruction while
   that instruction is refused, woken or being replayed, the held units never exceed the free
-  units, and a replay that holds a unit always finds one (checked at its decision).
+  units (in the message model, the held units and the MSHR count not yet applied), and a
+  replay that holds a unit always finds one (checked at its decision).
 - Deadlock: the checker finds no state in which work is left and nothing can happen. The
-  message model has no cycles apart from its end state, because every rule uses up an issue,
-  a free or a message. The pipeline model ticks idle cycles, so a hang shows as a state whose
-  every successor is itself, which rumur's stuttering detection reports.
+  message model reports a state in which no rule is enabled. Its graph has cycles, because a
+  replay refused again gives its wake back and can be woken by it, so a warp caught in such a
+  cycle for good would not be reported. The pipeline model ticks idle cycles, so a hang shows
+  as a state whose every successor is itself, which rumur's stuttering detection reports.
 
 Covers make sure that the interesting cases are reached. A cover that is never hit fails the
 run. They include a refusal woken at its arrival and refused again (DR-07 of the design
@@ -216,6 +243,11 @@ cycle after the acceptance before it, a refusal woken in its decision cycle and 
 a woken replay refused again and one that takes no entry of its resource, a replay taking its
 held unit, a fresh miss refused because the free units are held, an entry dropped, a refusal
 dropped at its arrival, an instruction dropped behind a dropped one and a woken entry dropped.
+The message model has the same covers where its steps allow, and also a second instruction of
+a warp sent before the first is accepted, a load refused for a table of filled requests and a
+waiter on the table woken. Its abort covers are states from which a drop must follow (an
+aborting warp with a replay entry, a woken entry, a refusal or a wake on its way, and a younger
+instruction left behind a dropped one).
 A cover that a configuration cannot reach by its sizes is written so that it is hit trivially
 there (for example at ``ABORTS: 0`` or at two lines). The abort covers are reached in the abort
 configuration, the held-unit covers in the three-line configuration (a replay taking its held
@@ -228,9 +260,9 @@ Sizes and results
 -----------------
 
 Every configuration has two warps of one thread, one word per line, a write tracker of one
-entry, one atomic in flight and a fence queue of four entries. The message model issues two
-instructions per warp, one at a time. The pipeline model issues up to two per warp, the second
-before the first is accepted, four in all unless the table says otherwise. The default
+entry, one atomic in flight and a fence queue of four entries. Both models issue up to two
+instructions per warp, the second before the first is accepted, four in all unless the table
+says otherwise. The default
 configuration is the one in the files, with one write by another core and no abort.
 ``make model`` runs every row of the table except the pipeline model with two MSHRs.
 
@@ -245,39 +277,46 @@ configuration is the one in the files, with one write by another core and no abo
      - Time
      - Memory
    * - Message, default
-     - 3
+     - 2
      - 1, 1, 3
      - 2 per warp
-     - 1,575,440
-     - 42 s
-     - 164 MB
-   * - Message, two MSHRs
-     - 3
+     - 3,041,424
+     - 117 s
+     - 276 MB
+   * - Message, two MSHRs (``MSHRS: 2``)
+     - 2
      - 2, 1, 3
      - 2 per warp
-     - 1,746,637
-     - 58 s
-     - 176 MB
+     - 3,163,908
+     - 143 s
+     - 350 MB
+   * - Message, abort (``TOTAL: 3``, ``ABORTS: 1``)
+     - 2
+     - 1, 1, 3
+     - 3 in all
+     - 587,778
+     - 20 s
+     - 57 MB
    * - Pipeline, default
      - 2
      - 1, 1, 3
      - 2 per warp
      - 1,147,065
-     - 98 s
+     - 74 s
      - 107 MB
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 1, 3
      - 3 in all
      - 339,263
-     - 21 s
+     - 19 s
      - 33 MB
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 1, 3
      - 2 per warp
      - 341,401
-     - 23 s
+     - 19 s
      - 33 MB
    * - Pipeline, two MSHRs (``MSHRS: 2``, ``LINES: 3``, ``PRT: 4``, ``INFLIGHT: 1``)
      - 3
@@ -300,14 +339,17 @@ its queue of unexplored states still growing, and it was stopped. A fresh miss r
 the free units are held needs three lines and four loads, so only the three-line run reaches
 it.
 
-The message model has not changed, and its state counts are those given before. The times are
-those of one ``make model JOBS=2`` run, with two checker threads on an 8-thread machine shared
-with other jobs, so they vary between runs. The memory figures come from separate runs of the
-same configurations under ``/usr/bin/time``, and for the message model from the earlier runs.
-Without the stale MSHR's AR hold (``HOLD_AR_FOR_STALE: false``) the message model with two
-MSHRs stops on trace M after 1,491,712 states (69 s with one checker thread, measured on the
-earlier models). The two-MSHR configurations set ``MSHRS: 2``, and in the pipeline model also
-``LINES: 3`` and ``PRT: 4``, because with two lines and two MSHRs no miss is ever queued.
+The message model's abort configuration has three instructions in all for the same reason
+(see what the models leave out). The times are those of one ``make model JOBS=2`` run, with two
+checker threads on an 8-thread machine shared with other jobs, so they vary between runs. The
+memory figures come from separate runs of the same configurations under ``/usr/bin/time``
+(for the message model with the same state counts, at 218 s, 170 s and 24 s). Rumur reports
+every message-model row with no error and every cover hit. Without the stale MSHR's AR hold
+(``HOLD_AR_FOR_STALE: false``) the message model with two MSHRs stopped on trace M after
+1,491,712 states (69 s with one checker thread, measured on the message model of one
+instruction per warp at three lines), and that run was not repeated on the present model. The
+pipeline's two-MSHR configuration also sets ``LINES: 3`` and ``PRT: 4``, because with two lines
+and two MSHRs no miss is ever queued.
 
 Each run was made with these commands, from the repository root:
 
@@ -322,7 +364,8 @@ Each run was made with these commands, from the repository root:
 The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
 changing the constants with ``sed`` in a copy of the model in the build folder, checks that
 each ``sed`` changed the expected number of lines, and then runs every configuration. It took
-7 minutes in all at a load average of 13 to 17, 242 s of it checking and the rest compiling.
+9 minutes 50 seconds in all at a load average of about 7, 392 s of it checking and the rest
+compiling.
 Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
 every cover is hit.
 
@@ -411,6 +454,30 @@ report another symptom of the same fault.
    * - A wake that its replay did not use goes to the next waiter (``PASS_UNUSED_WAKE``)
      - Pipeline, abort
      - Deadlock (trace N)
+   * - ``ORDER_CHECK``
+     - Message
+     - An instruction accepted while an older one of its warp is unaccepted (917 states)
+   * - ``BEHIND_WAITS_OLDEST``
+     - Message
+     - A replay entry leaves ahead of an older one (27,792 states)
+   * - ``DROP_ENDS_WAIT``
+     - Message, abort
+     - A waiter record left for a dropped instruction (3,639 states)
+   * - ``PASS_UNUSED_WAKE``
+     - Message, abort
+     - Deadlock, trace N with the refusal of the woken entry dropped at its arrival
+       (149,221 states)
+   * - A load refused for a full pending-request table waits for a freed entry
+       (``TABLE_WAITS_ENTRY``)
+     - Message
+     - Deadlock (trace P, 75,615 states)
+
+The message-model rows above the order and replay rules were run on the message model of one
+instruction per warp and have not been run again on the present one. The five rows of the
+present message model were run with two checker threads at the default size or in the abort
+configuration, each with the one switch off, and each failed within five seconds.
+``HOLD_UNITS`` was not run on the message model, because a fresh miss meets a held unit only
+with three lines, which the message model no longer has by default.
 
 Four switches no longer fail when turned off at the default size, and are kept because the
 RTL has all of these rules:
@@ -418,8 +485,8 @@ RTL has all of these rules:
 - ``ORDER_WAKES_ALL`` of the pipeline model (each MSHR free wakes every order waiter). With it
   off the present model passes (1,222,679 states), because an order waiter woken alone passes
   its wake on once its replay is decided (``PASS_UNUSED_WAKE``), so order waiters are woken one
-  after another and trace A cannot arise. The message model, which has no such rule, still
-  needs the switch.
+  after another and trace A cannot arise. The message model now has the same rule, and its
+  switch was not run again.
 
 - ``QUEUE_FIRST`` (the queue head takes any free MSHR before a new miss). Its failure, trace H,
   needs a third line, and the default pipeline configuration has two. With three lines and the
@@ -470,12 +537,12 @@ of other warps holds as written.
 - Each MSHR free wakes every waiter on ``WAIT_ORDER``. Oldest-first wake-up is kept for the
   other resources, because a waiter that gets an entry of one of them always frees an entry
   of the same resource later, and the models find no deadlock there.
-- In the message model, ``wake_count`` counts, per cycle, pending-request entries freed and
-  miss-queue dequeues (``WAIT_MSHR``), B responses (``WAIT_WTRACK``), atomic responses
-  (``WAIT_PORT``) and MSHRs freed (``WAIT_ORDER``), and ``refuse_seq`` is the wake sum before
-  the cycle whose tables the refusal was decided on. A refusal that arrives in a cycle with
-  frees of its resource joins the waiters as the youngest and is woken if that cycle's count
-  reaches it. This is the earlier flow.
+- In the message model, the counts of frees and of wakes given back are applied in a step of
+  their own, to the waiters that have joined by then, and an unused count frees its units.
+  An MSHR free counts one allocation unit and wakes every order waiter, a B response counts one
+  write-tracker wake, and, with ``TABLE_WAITS_ENTRY``, a written-back pending request counts
+  one wake of the table. A waiter on the table holds no unit, and its replay gives the wake back
+  unless it takes a table entry.
 - In the pipeline model, ``wake_count[WAIT_MSHR]`` counts the MSHRs freed, one allocation unit
   each, as the microarchitecture notes now give it. The LSU keeps the waiters, and a refusal
   joins them as the youngest in its decision cycle, in which the count of the frees of the
@@ -532,7 +599,10 @@ abort, Held resources), in the form the model has. The others are readings of th
   refusal was for a full pending-request table or a queued miss of its line, which need none.
 - A warp may issue while a refusal of its own is on the way to the scheduler. The notes now
   also hold issue in the cycle in which such a refusal arrives, so the model explores more
-  orders than the design allows there.
+  orders than the design allows there. The message model does the same.
+- In the message model a wake for an aborting warp is dropped at the scheduler, whose entry is
+  dropped with its hold given back, and only a warp that is not aborting must have a waiting
+  entry for a wake or a wake for a waiting entry.
 
 Two points are left to the RTL. The fill buffer must hold a line until every request merged
 into it has been written back, because R data cannot be held back. The models give each
@@ -555,8 +625,8 @@ a fresh MSHR's AR behind a stale one was then added to the RTL and to both model
 
 The flow with several memory instructions per warp was modelled from the microarchitecture
 notes alone (Memory instructions, LSU and L1D), and no RTL of it was read. The rows below
-describe the flow of one instruction per warp, and the scheduler rows no longer match the
-pipeline model.
+describe the flow of one instruction per warp, and the scheduler rows no longer match either
+model.
 
 .. list-table::
    :header-rows: 1
@@ -919,15 +989,53 @@ O. A woken replay refused for another resource, then dropped, loses its wake.
    the replay's refusal for a line made busy by a load miss of the second CTA. The second CTA
    must complete. Top-level test ``abort_wake``, which does not exist yet.
 
+P. A load refused for a full table of filled requests is never woken.
+
+   1. Warp 1 loads line A twice, and warp 0 loads line A and then line B. Warp 1's first load
+      takes the MSHR, and the other two loads of A merge, so the pending-request table (three
+      entries) is full.
+   2. The refill of A completes. Its three requests move to the fill buffer and the MSHR frees.
+      The LSU applies the count of that free while no warp waits.
+   3. Warp 0's load of B is decided while the three filled requests still wait for their
+      writeback. The table is full, so the load is refused with ``WAIT_MSHR``.
+   4. The fill buffer writes the three requests back. No MSHR is open and none will free, so
+      nothing wakes warp 0, and the checker reports a deadlock.
+
+   This is a fault of the microarchitecture notes (Held resources), which wake a waiter refused
+   for a full table only by MSHR frees. The table can stay full of filled requests after their
+   last MSHR has freed, because the fill buffer writes back one request a cycle and the
+   collector may take a writeback late. At full size 64 filled requests take at least 64 cycles
+   to drain. If the other warps of the CTA then wait at a barrier for warp 0, the core hangs.
+   The pipeline model answers every filled request in the cycle after its fill, where
+   ``REFUSAL_JOINS_WAKE`` already covers a refusal in that cycle, so it cannot reach this
+   case. The message model passes with a waiter on the table woken by written-back requests
+   (``TABLE_WAITS_ENTRY``). Neither the notes nor the RTL have that rule yet.
+
+   Found with two checker threads and three lines. The steps above are the shortest trace,
+   from one checker thread at three lines (3,488,766 states, 263 s), and the two-line default
+   with the switch off gives the same trace.
+
+   Test: on the Large build, 32 warps each load one word of line A twice, so that the 64
+   entries of the table fill with requests merged into one MSHR. Warp 0 then loads line B, and
+   the other warps run ALU instructions, whose writebacks delay those of the fill, and exit.
+   Read-latency sweep, so that warp 0's load of B is decided while the table is still full
+   after the refill of A. The CTA must complete. Top-level test ``table_drain``, which does
+   not exist yet.
+
 What the models leave out
 -------------------------
 
 - Each warp has one thread and each line one word, so coalescing, line splits, partial
   masks, byte strobes and lane errors are not modelled. Every instruction is one line
   request, so a refusal after part of an instruction was accepted is not reached.
-- The message model keeps the flow of one memory instruction per warp, with one replay entry,
-  no aborts and the wake-up by ``refuse_seq``. The flow of several instructions per warp, its
-  order check, replay entries, holds and aborts are checked by the pipeline model alone.
+- The message model decides a request at the LSU's request stage and in the L1D in one step,
+  so the LSU stages before it and the staging register's pick are not modelled. It applies the
+  counts of frees at any later step rather than in the next cycle, and lets a warp's refusals
+  arrive in any order.
+- The message model has no liveness check. With ``liveness`` on every instruction retiring,
+  its default configuration at three lines explored 6,040,463 states in 356 s and the proof
+  then ran past ten minutes, so it was stopped. A warp caught for good in a cycle of wakes given
+  back and refusals would therefore not be reported.
 - Shared memory, LR and SC, and instructions without lanes are not modelled, so the check stage
   hands over nothing but FENCEs, which issue only into an empty warp and are never refused
   behind. The acceptance of a check-stage hand-over, which the notes now report when the
@@ -936,8 +1044,11 @@ What the models leave out
 - A warp has at most two instructions (``OPS: 2``), so the issue limit of four unaccepted
   instructions never binds, and the 3-bit instruction number and its wrap are not modelled.
 - At most one warp aborts, only while it has an unaccepted instruction, and its slot is not
-  launched again. The abort runs at three instructions in all (``TOTAL: 3``), because four with
-  an abort ran past five minutes.
+  launched again. The abort runs of both models have three instructions in all
+  (``TOTAL: 3``), because four with an abort ran past five minutes (the message model had
+  explored 7,370,000 states in 330 s with 670,000 still queued, and was stopped). At three
+  instructions the pending-request table never fills, so trace P and the held-unit covers are
+  not reached there.
 - The L1D reads the LSU's holds directly, not through ``held_count``. The LSU's per-number
   records of load table entries, atomic slots and store error masks, and the size of the load
   table, are not modelled.
@@ -958,10 +1069,12 @@ What the models leave out
   is not modelled, and neither are errored reads, which end the hold as good ones do.
 - At most four fences exist at once at these sizes, so the fence queue never fills, and the
   stall of a FENCE or an aq fence on a full queue is not reached.
-- The default pipeline configuration has two lines, against three in the message model. A
-  miss to a third line while an MSHR and the queue hold two others (trace H), and a fresh miss
-  that meets a held unit, are reached only in the three-line run, which has no write by another
-  core, so the FENCE and stale-data checks there see only the warps' own writes.
+- Both models have two lines by default. The message model had three until it was brought to
+  the new flow, and with three lines its default run explored 6,040,463 states in 356 s, past
+  five minutes. A miss to a third line while an MSHR and the queue hold two others (trace H),
+  and a fresh miss that meets a held unit, are reached only in the pipeline's three-line run,
+  which has no write by another core, so the FENCE and stale-data checks there see only the
+  warps' own writes. The message model's two-MSHR run, at two lines, queues no miss.
 - The pipeline model's two-MSHR run has one instruction in flight per warp and is not part of
   ``make model``, so a fresh MSHR's AR held behind a stale one is not checked together with
   several instructions per warp.
