@@ -22,6 +22,13 @@ Launch and abort (``sct_warp_ctl_if``)
   clears scoreboard, holds, memory sequence counts, replay entries and fcsr, the LSU clears the
   warp's oldest-unaccepted count, wait record and hold, and the collector clears the warp's
   written bits and records the base granule.
+- Dispatch drives every launch field from registers. It looks up the next warp's slot and base
+  granule in its placement list and forms the warp's mask a cycle ahead, so the warps of a CTA
+  are still initialized in consecutive cycles, the first one in the cycle after the commit.
+- ``init_onehot`` repeats ``init_warp`` as one bit per core-wide slot and is zero while
+  ``init_valid`` is low. The scheduler's issue logic reads only that bit, which keeps the slot
+  compare off its issue path. Both the dispatch and the scheduler checkers compare it with
+  ``init_warp``.
 - ``abort[w]`` rises when the warp's CTA takes its first trap and stays high until the slot is
   launched again. While it is high the scheduler issues nothing for the warp, drops every replay
   entry of the warp, and fetch stops fetching it. Instructions already past issue go on to the
