@@ -180,6 +180,7 @@ module sct_dispatch
   logic [REG_GRANULES-1:0] take_gran[NUM_PARTITIONS];
   logic init_valid;
   warp_id_t init_slot;
+  logic [NUM_WARPS-1:0] init_onehot;
   logic [4:0] init_order;
   logic init_last;
   lane_mask_t init_mask;
@@ -212,6 +213,7 @@ module sct_dispatch
       .take_gran_o   (take_gran),
       .init_valid_o  (init_valid),
       .init_slot_o   (init_slot),
+      .init_onehot_o (init_onehot),
       .init_order_o  (init_order),
       .init_last_o   (init_last),
       .init_mask_o   (init_mask),
@@ -221,6 +223,7 @@ module sct_dispatch
   // WARP INIT
   assign warp_ctl.init_valid = init_valid;
   assign warp_ctl.init_warp = init_slot;
+  assign warp_ctl.init_onehot = init_onehot;
   assign warp_ctl.init_pc = desc.pc;
   assign warp_ctl.init_mask = init_mask;
   assign warp_ctl.init_regs = desc.regs;

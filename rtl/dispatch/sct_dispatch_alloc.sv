@@ -34,7 +34,8 @@ module sct_dispatch_alloc
 
     output logic                       init_valid_o,
     output warp_id_t                   init_slot_o,
-    output logic       [          4:0] init_order_o,  // warp index within the CTA
+    output logic       [NUM_WARPS-1:0] init_onehot_o,
+    output logic       [          4:0] init_order_o,   // warp index within the CTA
     output logic                       init_last_o,
     output lane_mask_t                 init_mask_o,
     output logic       [GRANULE_W-1:0] init_base_o
@@ -336,21 +337,54 @@ module sct_dispatch_alloc
   end
 
   // WARP INIT
-  warp_id_t init_step;
+  // The init fields leave from registers, loaded with the next step's slot, base and mask a cycle
+  // ahead, because they fan out to every unit that keeps warp state and the schedulers use them
+  // in their issue cycle.
+  logic init_next;  // an init step follows in the next cycle
+  warp_cnt_t init_next_step;
+  logic init_next_last;
+  warp_id_t init_next_slot;
+  logic init_valid_q;
+  warp_id_t init_slot_q;
+  logic [NUM_WARPS-1:0] init_onehot_q;
+  logic init_last_q;
+  lane_mask_t init_mask_q;
+  granule_t init_base_q;
 
-  assign init_valid_o = (state_q == LAUNCH_INIT);
-  assign init_step = step_q[WARP_W-1:0];
-  assign init_slot_o = list_slot_q[init_step];
-  assign init_order_o = 5'(step_q);
-  assign init_last_o = (step_q + 1'b1 == desc_warps_q);
-  assign init_base_o = list_base_q[init_step];
+  assign init_next = commit_o || ((state_q == LAUNCH_INIT) && (step_q + 1'b1 != desc_warps_q));
+  assign init_next_step = (state_q == LAUNCH_INIT) ? step_q + 1'b1 : '0;
+  assign init_next_last = (init_next_step + 1'b1 == desc_warps_q);
+  assign init_next_slot = list_slot_q[init_next_step[WARP_W-1:0]];
 
-  always_comb begin
-    init_mask_o = '1;
-    if (init_last_o && desc_q.threads[4:0] != '0) begin
-      init_mask_o = (lane_mask_t'(1) << desc_q.threads[4:0]) - 1'b1;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      init_valid_q  <= 1'b0;
+      init_onehot_q <= '0;
+    end else begin
+      init_valid_q  <= init_next;
+      init_onehot_q <= init_next ? (NUM_WARPS'(1) << init_next_slot) : '0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (init_next) begin
+      init_slot_q <= init_next_slot;
+      init_last_q <= init_next_last;
+      init_base_q <= list_base_q[init_next_step[WARP_W-1:0]];
+      init_mask_q <= '1;
+      if (init_next_last && desc_q.threads[4:0] != '0) begin
+        init_mask_q <= (lane_mask_t'(1) << desc_q.threads[4:0]) - 1'b1;
+      end
+    end
+  end
+
+  assign init_valid_o = init_valid_q;
+  assign init_slot_o = init_slot_q;
+  assign init_onehot_o = init_onehot_q;
+  assign init_order_o = 5'(step_q);
+  assign init_last_o = init_last_q;
+  assign init_mask_o = init_mask_q;
+  assign init_base_o = init_base_q;
 
   assign desc_o = desc_q;
   assign desc_warps_o = desc_warps_q;

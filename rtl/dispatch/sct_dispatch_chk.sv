@@ -26,6 +26,15 @@ module sct_dispatch_chk
     input logic     [ REG_GRANULES-1:0] take_gran_q   [NUM_PARTITIONS],
     input logic                         init_valid,
     input warp_id_t                     init_slot,
+    input logic     [    NUM_WARPS-1:0] init_onehot,
+    input logic     [              4:0] init_order,
+    input logic                         init_last,
+    input logic     [    WARP_SIZE-1:0] init_mask,
+    input logic     [    GRANULE_W-1:0] init_base,
+    input warp_id_t                     list_slot     [     NUM_WARPS],
+    input logic     [    GRANULE_W-1:0] list_base     [     NUM_WARPS],
+    input logic     [              5:0] desc_warps,
+    input logic     [             10:0] desc_threads,
     input logic     [              5:0] resident_warps,
     input logic                         launch_fits,
     input logic                         smem_short,
@@ -70,6 +79,41 @@ module sct_dispatch_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid |-> !warp_live_q[init_slot] && !warp_free_q[init_slot])
   else $error("dispatch: init of warp slot %0d, which is live or not allocated", init_slot);
+
+  // WARP INIT
+  // The registered init fields must match the step they are shown with.
+  lane_mask_t init_lanes;
+
+  always_comb begin
+    for (int i = 0; i < WARP_SIZE; i++) begin
+      init_lanes[i] = (int'(WARP_SIZE) * int'(init_order) + i) < int'(desc_threads);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |=> init_valid && init_order == '0)
+  else $error("dispatch: commit not followed by the init of warp 0");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_valid && !init_last |=> init_valid && init_order == $past(
+      init_order
+  ) + 1'b1)
+  else $error("dispatch: init steps not consecutive");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_valid && init_last |=> !init_valid)
+  else $error("dispatch: init continues past the last warp");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_valid |-> init_last == (6'(init_order) + 1'b1 == desc_warps))
+  else $error("dispatch: last-warp flag wrong at init step %0d", init_order);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_valid |-> init_slot == list_slot[init_order[WARP_W-1:0]] &&
+      init_base == list_base[init_order[WARP_W-1:0]] && init_mask == init_lanes)
+  else $error("dispatch: init fields of step %0d are not that step's", init_order);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_onehot == (init_valid ? (NUM_WARPS'(1) << init_slot) : '0))
+  else $error("dispatch: decoded init strobe disagrees with slot %0d", init_slot);
 
   // FREEING
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> !cta_free_q[free_cta] && cta_live_q[free_cta])
@@ -149,6 +193,15 @@ bind sct_dispatch sct_dispatch_chk u_chk (
     .take_gran_q   (take_gran),
     .init_valid    (init_valid),
     .init_slot     (init_slot),
+    .init_onehot   (init_onehot),
+    .init_order    (init_order),
+    .init_last     (init_last),
+    .init_mask     (init_mask),
+    .init_base     (init_base),
+    .list_slot     (u_alloc.list_slot_q),
+    .list_base     (u_alloc.list_base_q),
+    .desc_warps    (6'(desc_warps)),
+    .desc_threads  (desc.threads),
     .resident_warps(resident_warps_q),
     .launch_fits   (u_alloc.launch_fits),
     .smem_short    (u_alloc.smem_short),
