@@ -165,7 +165,7 @@ module sct_sched
     localparam warp_id_t GLOBAL = global_of(PARTITION, lwarp_id_t'(l));
 
     assign abort_local[l] = warp_ctl.abort[GLOBAL];
-    assign init_local[l]  = warp_ctl.init_valid && (warp_ctl.init_warp == GLOBAL);
+    assign init_local[l]  = warp_ctl.init_onehot[GLOBAL];
   end
 
   // COLLECTOR UNIT AVAILABILITY

@@ -10,6 +10,7 @@ module sct_sched_chk
     input logic                                    rst_ni,
     input logic                                    init_valid_i,
     input warp_id_t                                init_warp_i,
+    input logic          [          NUM_WARPS-1:0] init_onehot_i,
     input logic          [          NUM_WARPS-1:0] abort_i,
     input logic                                    issue_valid_i,
     input cu_id_t                                  issue_cu_i,
@@ -554,6 +555,23 @@ module sct_sched_chk
   )])
   else $error("warp %0d issued while aborted", issue_warp_i);
 
+  // Launch in the decision cycle
+  logic [WARPS-1:0] init_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) init_q <= '0;
+    else init_q <= init_local;
+  end
+
+  a_launch_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_onehot_i == (init_valid_i ? (NUM_WARPS'(1) << init_warp_i) : '0))
+  else $error("decoded launch strobe disagrees with slot %0d", init_warp_i);
+
+  a_no_issue_at_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> !init_q[issue_warp_i])
+  else $error("warp %0d issued in its launch cycle", issue_warp_i);
+
   // COVER POINTS
   c_replay_issued :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i && issue_replay_i);
@@ -584,6 +602,7 @@ bind sct_sched sct_sched_chk #(
     .rst_ni         (rst_ni),
     .init_valid_i   (warp_ctl.init_valid),
     .init_warp_i    (warp_ctl.init_warp),
+    .init_onehot_i  (warp_ctl.init_onehot),
     .abort_i        (warp_ctl.abort),
     .issue_valid_i  (issue.valid),
     .issue_cu_i     (issue.cu),
