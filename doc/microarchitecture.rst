@@ -116,6 +116,14 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
   the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
   ``use_imm`` themselves.
+- The staging register keeps the lanes of the beat on offer and the upper lanes apart. Taking
+  beat 0 shifts the upper lanes down, so a, b and c leave straight from registers, with no
+  select on the beat in front of the pipe.
+- The staging register also sends ``route``, the operand routing of the FMA pipe's binary32
+  datapath (see the FMA pipe), decoded from ``func`` when the instruction enters the register.
+  It holds through both beats like the rest of the instruction, and the other pipes ignore it.
+  We decode it a cycle early because the path from the staging register into the FMA
+  multiplier has the least slack of the pipe.
 - Register n of local warp l (n = 32 fp + number) sits in bank (n + l) mod 4, at row 2g + fp,
   where g is the warp's base granule plus the upper three bits of the number. A row therefore
   holds one register of one warp.
@@ -246,6 +254,34 @@ instruction. The scheduler, the collector and the writeback do not see a differe
      - round, select the result
      - round at 11 or 8 bits, select the result, widen for fcvt.s.h2 and fcvt.s.bf2 (with a
        10-bit leading-zero count and shift of its own for FP16 subnormals)
+
+The binary32 datapath takes its multiplier and addend inputs through AND-OR selects driven by
+``route`` and does not decode ``func`` for them. Every bit of ``route`` that the table does not
+name is clear.
+
+.. list-table:: Operand routing of the binary32 datapath
+   :header-rows: 1
+
+   * - Functions
+     - ``route`` bits set
+     - Multiplier
+     - Addend
+   * - fmadd, fmsub, fnmsub, fnmadd
+     - ``mul_a``, ``mul_b``, ``add_c``
+     - rs1 x rs2
+     - rs3
+   * - fadd, fsub
+     - ``mul_a``, ``mul_one``, ``add_b``
+     - rs1 x 1.0
+     - rs2
+   * - fmul
+     - ``mul_a``, ``mul_b``
+     - rs1 x rs2
+     - zero
+   * - every other function, the packed ones included
+     - ``add_a``
+     - zero
+     - rs1
 
 Notes on the 16-bit datapaths:
 
