@@ -13,11 +13,12 @@ interface sct_pipe_if;
   lane_mask_t       mask;
   logic             replay;
   logic       [7:0] fcsr;
+  fma_route_t       route;  // FMA pipe only, decoded from func at staging
   half_data_t       a;  // rs1
   half_data_t       b;  // rs2
   half_data_t       c;  // rs3
 
-  modport opc(output valid, beat, warp, uop, pc, mask, replay, fcsr, a, b, c, input ready);
-  modport pipe(input valid, beat, warp, uop, pc, mask, replay, fcsr, a, b, c, output ready);
+  modport opc(output valid, beat, warp, uop, pc, mask, replay, fcsr, route, a, b, c, input ready);
+  modport pipe(input valid, beat, warp, uop, pc, mask, replay, fcsr, route, a, b, c, output ready);
 
 endinterface

@@ -28,12 +28,17 @@ module sct_opc_stage
   // The sequence number is read by the LSU only
   opc_head_t  head_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  warp_data_t a_q;
-  warp_data_t b_q;
-  warp_data_t c_q;
+  fma_route_t route_q;
+  half_data_t a_now_q;  // lanes of the beat on offer
+  half_data_t b_now_q;
+  half_data_t c_now_q;
+  half_data_t a_next_q;  // lanes 16..31 until beat 0 leaves
+  half_data_t b_next_q;
   logic       handshake;
+  logic       shift;
 
   assign handshake = valid_q && pipe.ready;
+  assign shift     = handshake && !beat_q;
   assign free_o    = !valid_q || (beat_q && handshake);
 
   // BEAT SEQUENCE
@@ -52,18 +57,39 @@ module sct_opc_stage
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      head_q <= head_i;
-      a_q    <= a_i;
-      b_q    <= b_i;
+      head_q  <= head_i;
+      route_q <= fma_route_of(head_i.uop.func);
+    end
+  end
+
+  // OPERANDS
+  // The upper lanes move down when beat 0 is taken, so the port needs no select on beat_q,
+  // whose load would otherwise sit on every operand bit in front of the FMA multiplier.
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      a_now_q  <= a_i[HALF_LANES-1:0];
+      b_now_q  <= b_i[HALF_LANES-1:0];
+      a_next_q <= a_i[WARP_SIZE-1:HALF_LANES];
+      b_next_q <= b_i[WARP_SIZE-1:HALF_LANES];
+    end else if (shift) begin
+      a_now_q <= a_next_q;
+      b_now_q <= b_next_q;
     end
   end
 
   if (HAS_C) begin : g_c
+    half_data_t c_next_q;
+
     always_ff @(posedge clk_i) begin
-      if (load_i) c_q <= c_i;
+      if (load_i) begin
+        c_now_q  <= c_i[HALF_LANES-1:0];
+        c_next_q <= c_i[WARP_SIZE-1:HALF_LANES];
+      end else if (shift) begin
+        c_now_q <= c_next_q;
+      end
     end
   end else begin : g_no_c
-    assign c_q = '0;
+    assign c_now_q = '0;
   end
 
   // PIPE PORT
@@ -75,13 +101,9 @@ module sct_opc_stage
   assign pipe.mask   = head_q.mask;
   assign pipe.replay = head_q.replay;
   assign pipe.fcsr   = head_q.fcsr;
-
-  always_comb begin
-    for (int i = 0; i < HALF_LANES; i++) begin
-      pipe.a[i] = beat_q ? a_q[HALF_LANES+i] : a_q[i];
-      pipe.b[i] = beat_q ? b_q[HALF_LANES+i] : b_q[i];
-      pipe.c[i] = beat_q ? c_q[HALF_LANES+i] : c_q[i];
-    end
-  end
+  assign pipe.route  = route_q;
+  assign pipe.a      = a_now_q;
+  assign pipe.b      = b_now_q;
+  assign pipe.c      = c_now_q;
 
 endmodule

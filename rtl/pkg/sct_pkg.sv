@@ -144,6 +144,39 @@ package sct_pkg;
     FMA_FCLASS   = 6'd21
   } fma_func_e;
 
+  // Multiplier and addend sources of the binary32 FMA datapath
+  typedef struct packed {
+    logic mul_a;    // rs1 into the multiplier
+    logic mul_b;    // rs2 into the multiplier
+    logic mul_one;  // 1.0 into the multiplier in place of rs2
+    logic add_a;    // rs1 is the addend
+    logic add_b;    // rs2 is the addend
+    logic add_c;    // rs3 is the addend
+  } fma_route_t;
+
+  function automatic fma_route_t fma_route_of(input logic [5:0] func);
+    fma_route_t route;
+    route = '0;
+    case (func)
+      FMA_FMADD, FMA_FMSUB, FMA_FNMSUB, FMA_FNMADD: begin
+        route.mul_a = 1'b1;
+        route.mul_b = 1'b1;
+        route.add_c = 1'b1;
+      end
+      FMA_FADD, FMA_FSUB: begin
+        route.mul_a   = 1'b1;
+        route.mul_one = 1'b1;
+        route.add_b   = 1'b1;
+      end
+      FMA_FMUL: begin
+        route.mul_a = 1'b1;
+        route.mul_b = 1'b1;
+      end
+      default: route.add_a = 1'b1;
+    endcase
+    return route;
+  endfunction
+
   // Packed FP16 and BF16 operations of the FMA pipe. Bit 5 marks them, and the micro-op's imm
   // carries the format and the element that a widening conversion takes.
   typedef enum logic [5:0] {

@@ -65,6 +65,7 @@ module tb_opc;
   lane_mask_t          p_mask   [PORTS];
   logic                p_replay [PORTS];
   logic          [7:0] p_fcsr   [PORTS];
+  fma_route_t          p_route  [PORTS];
   half_data_t          p_a      [PORTS];
   half_data_t          p_b      [PORTS];
   half_data_t          p_c      [PORTS];
@@ -92,6 +93,7 @@ module tb_opc;
   assign p_mask[3]      = lsu_port.mask;
   assign p_replay[3]    = lsu_port.replay;
   assign p_fcsr[3]      = '0;
+  assign p_route[3]     = '0;
   assign p_a[3]         = lsu_port.a[HALF_LANES-1:0];
   assign p_b[3]         = lsu_port.b[HALF_LANES-1:0];
   assign p_c[3]         = '0;
@@ -107,6 +109,7 @@ module tb_opc;
       assign p_mask[q]          = pipe_port[q].mask;
       assign p_replay[q]        = pipe_port[q].replay;
       assign p_fcsr[q]          = pipe_port[q].fcsr;
+      assign p_route[q]         = pipe_port[q].route;
       assign p_a[q]             = pipe_port[q].a;
       assign p_b[q]             = pipe_port[q].b;
       assign p_c[q]             = pipe_port[q].c;
@@ -272,6 +275,24 @@ module tb_opc;
     errors++;
     $error("[%0d] %s", cycle, msg);
   endtask
+
+  // Operand routing of the FMA pipe's binary32 datapath, by the table of the FMA notes
+  function automatic fma_route_t route_for(logic [5:0] func);
+    bit fused;
+    bit adds;
+    bit muls;
+    fused = func <= 6'd3;
+    adds  = func inside {6'd4, 6'd5};
+    muls  = func == 6'd6;
+    return '{
+        mul_a: fused || adds || muls,
+        mul_b: fused || muls,
+        mul_one: adds,
+        add_a: !(fused || adds || muls),
+        add_b: adds,
+        add_c: fused
+    };
+  endfunction
 
   // HAZARD RULES
   // The testbench issues as the scheduler would: no source or destination with a write
@@ -934,6 +955,9 @@ module tb_opc;
                 p_mask[q] != in.mask || p_replay[q] != in.replay ||
                 (q != 3 && p_fcsr[q] != in.fcsr))
               fail($sformatf("pipe %0d head of inst %0d differs", q, id));
+            if (q == 1 && p_route[q] != route_for(in.uop.func))
+              fail($sformatf("pipe %0d routing of inst %0d is %06b, want %06b", q, id, p_route[q],
+                             route_for(in.uop.func)));
             if (!exp_a.exists(id))
               fail($sformatf("pipe %0d got inst %0d before collection", q, id));
           end
