@@ -118,6 +118,7 @@ module sct_fma
         .clk_i    (clk_i),
         .advance_i(advance),
         .func_i   (func),
+        .route_i  (pipe.route),
         .rm_i     (rm),
         .a_i      (pipe.a[l]),
         .b_i      (pipe.b[l]),

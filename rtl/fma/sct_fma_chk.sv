@@ -15,6 +15,7 @@ module sct_fma_chk
     input uop_t             pipe_uop,
     input lane_mask_t       pipe_mask,
     input logic       [7:0] pipe_fcsr,
+    input fma_route_t       pipe_route,
     input half_data_t       pipe_a,
     input half_data_t       pipe_b,
     input half_data_t       pipe_c,
@@ -53,7 +54,9 @@ module sct_fma_chk
   int unsigned in_flight;
 
   sct_pipe_chk #(
-      .PIPE_W($bits({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c})),
+      .PIPE_W($bits(
+          {pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_route, pipe_a, pipe_b, pipe_c}
+      )),
       .WB_W($bits({wb_warp, wb_rd, wb_mask, wb_data, wb_fflags})),
       .MAX_IN_FLIGHT(MAX_IN_FLIGHT)
   ) u_pipe_chk (
@@ -62,7 +65,7 @@ module sct_fma_chk
       .pipe_valid (pipe_valid),
       .pipe_ready (pipe_ready),
       .pipe_beat  (pipe_beat),
-      .pipe_fields({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_a, pipe_b, pipe_c}),
+      .pipe_fields({pipe_warp, pipe_uop, pipe_mask, pipe_fcsr, pipe_route, pipe_a, pipe_b, pipe_c}),
       .wb_valid   (wb_valid),
       .wb_ready   (wb_ready),
       .wb_last    (wb_last),
@@ -121,6 +124,25 @@ module sct_fma_chk
         pipe_a[l]
     ) >= 8'd158));
   end
+
+  // OPERAND ROUTING
+  logic       fused;
+  fma_route_t route_expected;
+
+  assign fused = func inside {[FMA_FMADD : FMA_FNMADD]};
+  assign route_expected = '{
+          mul_a: arith,
+          mul_b: muls,
+          mul_one: adds,
+          add_a: !arith,
+          add_b: adds,
+          add_c: fused
+      };
+
+  a_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_valid |-> pipe_route == route_expected)
+  else $error("operand routing %06b does not match function %0d", pipe_route, pipe_uop.func);
 
   // RESULT CLASSES
   logic       [$bits(fma_func_e)-1:0] wb_func_bits;
@@ -590,6 +612,7 @@ bind sct_fma sct_fma_chk u_fma_chk (
     .pipe_uop  (pipe.uop),
     .pipe_mask (pipe.mask),
     .pipe_fcsr (pipe.fcsr),
+    .pipe_route(pipe.route),
     .pipe_a    (pipe.a),
     .pipe_b    (pipe.b),
     .pipe_c    (pipe.c),

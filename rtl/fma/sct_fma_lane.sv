@@ -3,15 +3,16 @@ module sct_fma_lane
   import sct_pkg::*;
   import sct_fp_pkg::*;
 (
-    input  logic            clk_i,
-    input  logic            advance_i,
-    input  fma_func_e       func_i,
-    input  logic      [2:0] rm_i,
-    input  word_t           a_i,
-    input  word_t           b_i,
-    input  word_t           c_i,
-    output word_t           result_o,
-    output logic      [4:0] flags_o
+    input  logic             clk_i,
+    input  logic             advance_i,
+    input  fma_func_e        func_i,
+    input  fma_route_t       route_i,
+    input  logic       [2:0] rm_i,
+    input  word_t            a_i,
+    input  word_t            b_i,
+    input  word_t            c_i,
+    output word_t            result_o,
+    output logic       [4:0] flags_o
 );
 
   // The sum field holds a sticky bit, two guard bits, the 48-bit product at
@@ -62,8 +63,6 @@ module sct_fma_lane
   endfunction
 
   // STAGE 1: UNPACK, PARTIAL PRODUCTS, ALIGNMENT AMOUNT, SIMPLE OPERATIONS
-  logic is_fma_group;
-  logic is_add_group;
   logic negate_product;
   logic negate_addend;
   word_t mul_a;
@@ -89,26 +88,15 @@ module sct_fma_lane
   logic sign_prod;
   logic sign_add;
 
+  // The staging register decodes the routing. Functions outside the multiply-add groups take rs1
+  // as the addend, because conversions to integer align it through the addend shifter.
   always_comb begin
-    is_fma_group = func_i inside {FMA_FMADD, FMA_FMSUB, FMA_FNMSUB, FMA_FNMADD};
-    is_add_group = func_i inside {FMA_FADD, FMA_FSUB};
     negate_product = func_i inside {FMA_FNMSUB, FMA_FNMADD};
     negate_addend = func_i inside {FMA_FMSUB, FMA_FNMADD, FMA_FSUB};
 
-    mul_a = a_i;
-    mul_b = b_i;
-    add_c = c_i;
-    if (is_add_group) begin
-      mul_b = ONE_BITS;
-      add_c = b_i;
-    end else if (func_i == FMA_FMUL) begin
-      add_c = '0;
-    end else if (!is_fma_group) begin
-      // Conversions to integer align rs1 through the addend shifter.
-      mul_a = '0;
-      mul_b = '0;
-      add_c = a_i;
-    end
+    mul_a = a_i & {32{route_i.mul_a}};
+    mul_b = (b_i & {32{route_i.mul_b}}) | (ONE_BITS & {32{route_i.mul_one}});
+    add_c = (a_i & {32{route_i.add_a}}) | (b_i & {32{route_i.add_b}}) | (c_i & {32{route_i.add_c}});
   end
 
   assign class_a = classify(a_i);
@@ -274,6 +262,21 @@ module sct_fma_lane
     end
   end
 
+  // Partial products
+  // The products are written as rows of AND gates that are added up, so that synthesis does not
+  // recode an operand into radix-4 digits on the path from the staging register.
+  logic [MANT_W+HALF_MANT_W-1:0] part_low;
+  logic [MANT_W+HALF_MANT_W-1:0] part_high;
+
+  always_comb begin
+    part_low  = '0;
+    part_high = '0;
+    for (int i = 0; i < HALF_MANT_W; i++) begin
+      part_low += (MANT_W + HALF_MANT_W)'(mant_a & {MANT_W{mant_b[i]}}) << i;
+      part_high += (MANT_W + HALF_MANT_W)'(mant_a & {MANT_W{mant_b[HALF_MANT_W+i]}}) << i;
+    end
+  end
+
   logic [MANT_W+HALF_MANT_W-1:0] s1_part_low_q;
   logic [MANT_W+HALF_MANT_W-1:0] s1_part_high_q;
   logic [MANT_W-1:0] s1_mant_c_q;
@@ -294,8 +297,8 @@ module sct_fma_lane
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      s1_part_low_q <= mant_a * mant_b[HALF_MANT_W-1:0];
-      s1_part_high_q <= mant_a * mant_b[MANT_W-1:HALF_MANT_W];
+      s1_part_low_q <= part_low;
+      s1_part_high_q <= part_high;
       s1_mant_c_q <= mant_c;
       s1_shift_q <= align_shift;
       s1_lost_q <= align_lost;

@@ -95,6 +95,27 @@ module tb_fma;
   int unsigned reset_at;
   int unsigned dropped;
 
+  // The staging register's routing, from the table of the FMA notes
+  function automatic fma_route_t route_for(input logic [5:0] func);
+    fma_route_t route;
+    route = '0;
+    if (func inside {FMA_FMADD, FMA_FMSUB, FMA_FNMSUB, FMA_FNMADD}) begin
+      route.mul_a = 1'b1;
+      route.mul_b = 1'b1;
+      route.add_c = 1'b1;
+    end else if (func inside {FMA_FADD, FMA_FSUB}) begin
+      route.mul_a   = 1'b1;
+      route.mul_one = 1'b1;
+      route.add_b   = 1'b1;
+    end else if (func == FMA_FMUL) begin
+      route.mul_a = 1'b1;
+      route.mul_b = 1'b1;
+    end else begin
+      route.add_a = 1'b1;
+    end
+    return route;
+  endfunction
+
   task automatic drive_beat(input int unsigned w, input logic beat);
     uop_t uop;
     uop = '0;
@@ -112,6 +133,7 @@ module tb_fma;
     pipe_if.mask = vec_mask[w];
     pipe_if.replay = 1'b0;
     pipe_if.fcsr = {vec_frm[w], 5'(w)};
+    pipe_if.route = route_for(vec_func[w]);
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = vec_a[w][beat*HALF_LANES+l];
       pipe_if.b[l] = vec_b[w][beat*HALF_LANES+l];
@@ -123,6 +145,7 @@ module tb_fma;
     pipe_if.valid = 1'b0;
     pipe_if.beat  = 1'($urandom_range(0, 1));
     pipe_if.uop   = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    pipe_if.route = fma_route_t'($urandom());
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = $urandom();
       pipe_if.b[l] = $urandom();
