@@ -81,6 +81,9 @@ int Checker::bind(uint64_t cycle, int slot) {
 
 void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_t regs) {
   events++;
+  if (options_.trace)
+    std::printf("%8llu init  slot %d pc %s mask %s\n", static_cast<unsigned long long>(cycle), slot, hex(pc).c_str(),
+                hex(mask).c_str());
   SlotState& s = slots_[static_cast<size_t>(slot)];
   if (s.warp >= 0) {
     const Warp& old = model_.warps[static_cast<size_t>(s.warp)];
@@ -167,6 +170,14 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
   int warp = bind(cycle, slot);
   if (warp < 0) return;
   Warp& w = model_.warps[static_cast<size_t>(warp)];
+
+  // A slot launched after its CTA aborted may have no abort of its own, so the CTA's first abort
+  // bounds its issue as well.
+  auto cta_abort = cta_abort_.find(w.cta);
+  if (!s.aborted && cta_abort != cta_abort_.end() && cycle > cta_abort->second + 1)
+    report_.fail(cycle, "issue after the abort of its CTA at cycle " + std::to_string(cta_abort->second) + ": " +
+                            where);
+
   // An issue in the cycle of the abort or the next was decided before it, so the model follows
   // it for that one instruction and its stores may or may not reach memory.
   struct Resume {

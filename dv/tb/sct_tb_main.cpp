@@ -675,6 +675,8 @@ void Testbench::command_processor_sample() {
     last_activity_ = cycle_;
     if (!launch_taken_) first_launch_taken();
     const Launch& l = image_.phases[phase_].launches[launch_index_];
+    if (opt_.trace)
+      std::printf("%8llu launch CTA %u taken\n", static_cast<unsigned long long>(cycle_), l.cta);
     bool rejected = Model::launch_check(l, build_config()) != CAUSE_NONE;
     if (!rejected && !opt_.ports_only && !resources_fit(l))
       report_.fail(cycle_, "launch of CTA " + std::to_string(l.cta) + " taken while the resources it needs are in use");
