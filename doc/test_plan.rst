@@ -356,3 +356,66 @@ strobes in a few runs to see it:
 - ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
   dropped before their replay, four and four woken stores refused for order and then dropped;
 - ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.
+
+Traps during launch and launch streams
+--------------------------------------
+
+Dispatch launches a CTA's warps one per cycle, so a 32-warp CTA on the Large build takes 32
+cycles to launch and an 8-warp CTA on the Small build takes 8. These kernels put a trap of the
+CTA, or the completion of an earlier CTA, into those cycles. The harness checks the report of
+every CTA against the model's first trap, and fails a warp that issues more than a cycle after
+its CTA's first abort, also when its slot was launched after the abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - CTAs of 32 warps (Large) or 8 warps (Small) run one at a time on a warm instruction cache.
+       All warps run into a trap of their first fetch packet (illegal instruction, ECALL,
+       misaligned jump and branch behind ALU, multiply, FMA, ID and ballot results, misaligned
+       and shared-range loads and stores, a load miss and a divide), then an illegal
+       instruction k no-ops behind the entry for k from 0 to 40, then a CTA that completes
+     - ``launch_trap`` (Small), ``launch_trap_large``
+   * - The same CTAs declare T bytes of shared memory and every warp loads the byte at its warp
+       index, so warp T traps first, for every T from 1 to the last warp
+     - ``launch_trap_warp`` (Small), ``launch_trap_warp_large``
+   * - 72 CTAs of one, two and three warps in every ordered pair of sizes, offered with no gap,
+       with full and partial last warps, 16 or 32 registers, with and without shared memory and
+       with a varying number of no-ops before each thread stores its CTA and thread index
+     - ``launch_stream`` (both builds)
+
+The sweeps do not check that they reach the launch window, and the retire trace (``--trace``)
+shows where they land. With the trace of ``make top`` on the current RTL, the first trap report
+of warp 0 comes 8 cycles after its launch at the earliest. A warp's second fetch packet waits
+behind the first fetches of the warps launched after it, so no-ops move the trap in steps of 10
+to 40 cycles, and on the Large build only the first packet traps inside the window. There the
+first trap is reported 8, 14, 15, 16, 18, 28 and 29 cycles after warp 0's launch, and up to 21
+later warps are launched after the abort (277 launches in all, none of which issues). ``launch_trap_warp_large`` reports warps 1 to 9 at 27
+to 35 cycles, one cycle apart, so its aborts fall on the last three launch cycles and on each of
+the six cycles after them. On the Small build the window ends 7 cycles after warp 0's launch,
+and the earliest trap, at 8 cycles, lands just after it.
+
+In ``launch_stream`` the core takes the next descriptor 5 cycles after the previous CTA's last
+warp launch at the earliest (18 times on the Small build and 13 on the Large build), and never
+in that cycle. One completion report per build comes in the cycle in which another CTA's last
+warp is launched.
+
+Signed zeros
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - FMUL of +0 and -0 by zeros, normals, subnormals, infinities and NaNs both ways round,
+       FADD and FSUB of the same pairs, x - x and x + (-x), and the four fused forms with a zero
+       addend or an addend that cancels the product exactly, in every static and dynamic
+       rounding mode, with fflags read back per mode
+     - ``fp_signed_zero`` (both builds); FMA unit testbench, the same cases with every lane
+       active
+
+The expected values of ``fp_signed_zero`` come from the reference model. Its final memory for the
+kernel (6,400 results, 3,120 of them zeros, and 640 flag words) was also compared once with
+SoftFloat outside the test list and matched.

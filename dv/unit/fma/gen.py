@@ -322,6 +322,37 @@ def directed(func):
     return out
 
 
+# Zeros against every kind of value, and fused operands whose product cancels the addend exactly
+ZERO_PARTNERS = [
+    0x00000000, 0x80000000, 0x3FC00000, 0xBFC00000, 0x00000001, 0x807FFFFF, 0x7F800000,
+    0xFF800000, 0x7FC00000, 0x7FA00000, 0xFFC00001, 0x7F7FFFFF,
+]
+EXACT_CANCEL = [
+    (0x3FC00000, 0x3FC00000, 0xC0100000), (0x3FC00000, 0xBFC00000, 0x40100000),
+    (0xBFC00000, 0xBFC00000, 0x40100000), (0x00000003, 0x40000000, 0x80000006),
+    (0x80000003, 0x40000000, 0x80000006), (0x7F7FFFFF, 0x3F800000, 0xFF7FFFFF),
+    (0x7F7FFFFF, 0xBF800000, 0xFF7FFFFF), (0x00800000, 0x3F000000, 0x80400000),
+    (0x5F000000, 0x5F000000, 0xFE800000), (0x1F800000, 0x1F800000, 0x80200000),
+    (0x3F800000, 0x3F800000, 0xBF800000), (0x40490FDB, 0x3F800000, 0xC0490FDB),
+]
+
+
+def signed_zero_triples(func):
+    if func in ("FADD", "FSUB"):
+        out = [(a, b, 0) for a in (0, 0x80000000) for b in ZERO_PARTNERS]
+        out += [(b, a, 0) for a, b, _ in out]
+        # x - x and x + (-x)
+        out += [(b, b, 0) for b in ZERO_PARTNERS] + [(b, b ^ 0x80000000, 0) for b in ZERO_PARTNERS]
+        out += [(a, a, 0) for a, _, _ in EXACT_CANCEL] + [(c, c ^ 0x80000000, 0) for _, _, c in EXACT_CANCEL]
+        return out
+    out = [(a, b, c) for c in (0, 0x80000000) for a in (0, 0x80000000) for b in ZERO_PARTNERS]
+    out += [(b, a, c) for a, b, c in out]
+    if func != "FMUL":
+        out += EXACT_CANCEL + [(a, b, c ^ 0x80000000) for a, b, c in EXACT_CANCEL]
+        out += [(a ^ 0x80000000, b, c) for a, b, c in EXACT_CANCEL]
+    return out
+
+
 def aligned_runs(rng):
     """Fused operands with the addend at every alignment against the product, built from runs
     of ones and zeros so that carries and borrows cross the whole sum."""
@@ -599,9 +630,11 @@ def main():
     warps = []
     counts = {}
 
-    def emit(func, rm, frm, lanes):
+    def emit(func, rm, frm, lanes, mask=None, source=None):
         mode = frm if rm == 7 else rm
-        mask = pick_mask(rng)
+        source = source or rng
+        if mask is None:
+            mask = pick_mask(rng)
         flags = 0
         rows = []
         for lane, (a, b, c) in enumerate(lanes):
@@ -609,9 +642,9 @@ def main():
             if mask >> lane & 1:
                 flags |= f
             rows.append((a, b, c, r))
-        rd = rng.randrange(32)
+        rd = source.randrange(32)
         warps.append((FUNCS[func], rm, frm, mask, rd, int(func not in INT_RESULT),
-                      rng.getrandbits(1) | (rd != 0), rng.randrange(8), flags, 0, rows))
+                      source.getrandbits(1) | (rd != 0), source.randrange(8), flags, 0, rows))
         counts[func] = counts.get(func, 0) + bin(mask).count("1")
 
     def emit_packed(name, fmt, bf16, op, rm, frm, lanes):
@@ -679,6 +712,15 @@ def main():
         sys.exit(f"oracle check failed: {error}")
 
     rng.shuffle(warps)
+
+    # Signed zeros run last with every lane active, so that no case hides behind a lane mask
+    zero_rng = random.Random(SEED + 1)
+    for func in ("FMUL", "FADD", "FSUB", "FMADD", "FMSUB", "FNMADD", "FNMSUB"):
+        vectors = signed_zero_triples(func)
+        vectors += vectors[:-len(vectors) % WARP]
+        for start in range(0, len(vectors), WARP):
+            for rm, frm in rm_settings():
+                emit(func, rm, frm, vectors[start:start + WARP], 0xFFFFFFFF, zero_rng)
     with open(outdir / "fma_vectors.hex", "w") as out:
         out.write(f"{len(warps):x}\n")
         for func, rm, frm, mask, rd, rd_fp, rd_we, warp, flags, imm, rows in warps:

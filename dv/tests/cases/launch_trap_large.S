@@ -1,0 +1,2 @@
+#define THREADS 1024
+#include "launch_trap.S"
