@@ -1019,8 +1019,24 @@ P. A load refused for a full table of filled requests is never woken.
    entries of the table fill with requests merged into one MSHR. Warp 0 then loads line B, and
    the other warps run ALU instructions, whose writebacks delay those of the fill, and exit.
    Read-latency sweep, so that warp 0's load of B is decided while the table is still full
-   after the refill of A. The CTA must complete. Top-level test ``table_drain``, which does
-   not exist yet.
+   after the refill of A. The CTA must complete.
+
+   The top-level test ``table_drain_large`` is this sketch, and ``table_drain`` is its Small
+   variant, in which 8 warps each load a pair of lines four times (two MSHRs, 64 requests).
+   Each runs 33 CTAs one at a time. The other warps write, from the ALU, the register bank of
+   warp 0's first fill writeback, and the read latency is swept over 31 cycles, so that in the
+   CTAs after the first warp 0's load of B issues from 15 cycles before the last beat of A to 14
+   after it on Small, and from 18 before to 12 after on Large. Both pass, but neither reaches
+   the state of the trace. REPLAY_MSHR reads zero at the end of both runs and the retire trace
+   shows no replay of the load, so it is never refused. A load of B that issues well before the
+   refill sends its AR one cycle after the first fill writeback (4 cycles after the last beat on
+   Small, 7 on Large), and a later one is decided after that writeback. We think the LSU holds
+   the load because the 64 filled requests hold its 64 line tags (the LSU stalls on busy line
+   tags rather than raising a refusal, as the microarchitecture notes give under LSU and L1D),
+   and a writeback frees a tag and a table entry together, so a load never meets a table that
+   is full of loads. The tests cannot show that from the ports, and they do not show that the
+   case is unreachable: a table entry held after its tag is freed would reach it. The fault of
+   the notes stands until they give the waiter a wake from written-back requests.
 
 What the models leave out
 -------------------------

@@ -356,3 +356,27 @@ strobes in a few runs to see it:
 - ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
   dropped before their replay, four and four woken stores refused for order and then dropped;
 - ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.
+
+Full pending-request table
+--------------------------
+
+Trace P of the protocol models of the memory path is a load refused for a full pending-request
+table after the last MSHR has freed, which no MSHR free then wakes. These kernels aim at it and
+expect every CTA to complete with the model's registers and memory, so a load left waiting fails
+at the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Every warp loads the same lines until the 64 table entries hold requests merged into one
+       or two MSHRs, and warp 0 then loads line B while the others write the bank of the first
+       fill writeback. 33 CTAs with the read latency swept over 31 cycles, so that warp 0's load
+       issues around the last beat of the refill
+     - ``table_drain`` (Small, 8 warps, two lines), ``table_drain_large`` (32 warps, one line)
+
+Neither kernel checks that it reaches the state, because a refusal of one instruction is not
+probed. Both pass with REPLAY_MSHR at zero and no replay of warp 0's load in the retire trace, so
+they do not reach it. The timing seen is given with trace P in the protocol models of the memory
+path.
