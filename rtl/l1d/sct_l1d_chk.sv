@@ -116,6 +116,10 @@ module sct_l1d_chk
   assert property (mshr_alloc && mshr_free |-> mshr_alloc_idx != mshr_free_idx);
   a_prt_room :
   assert property (miss_take |-> !prt_full);
+  // Every entry keeps one of the LSU's line tags in use until it is answered, and the table has
+  // as many entries as there are tags, so a load never meets a full table.
+  a_prt_room_for_load :
+  assert property (req_valid && (req_kind == DMEM_LOAD) |-> !prt_full);
 
   // HELD ALLOCATIONS
   // A miss without a hold may take an allocation only beyond those kept for woken replays.
