@@ -7,7 +7,8 @@ the case that shows it. A second review of the plan followed later with the same
 each later change of the architecture (the full-warp LSU input, the divide queue of the integer
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
 collector's bank reads and moves, several memory instructions per warp, the pipelined shared
-memory on macros, packed FP16 and BF16) was reviewed the same way, by a reviewer who had only
+memory on macros, packed FP16 and BF16, the registered launch fields and stage-1 operand
+routing, the LSU's registered allocation counts and store line buffers) was reviewed the same way, by a reviewer who had only
 the requirements and the change. The table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -599,6 +600,63 @@ not exist yet says so.
      - FMA unit vectors of the narrowing conversions at the largest finite number, at the
        halfway point above it and beyond, in every rounding mode. A source just below the
        halfway point (65510.0) is not among them yet.
+   * - DR-68
+     - FMUL of a negative and a positive operand whose product is an exact zero in RDN. If the
+       stage-1 operand routing that replaces the function decode also took the sum's sign from
+       the addend path, the zero addend of FMUL would give +0 where RISC-V gives -0.
+     - medium
+     - The lane keeps the sum's sign equal to the product's sign for FMUL, and the routing only
+       selects operands.
+     - Top-level test ``fp_signed_zero`` on both builds, and the FMA unit vectors of signed
+       zero sums and products.
+   * - DR-69
+     - A CTA whose warp traps in the cycles of the CTA's own launch, while later warps of that
+       CTA are still being set up from the registered launch fields. If the later launch cleared
+       the abort, those warps would issue after the trap.
+     - high
+     - A warp launched into a CTA that has trapped, or traps in that cycle, starts with its
+       abort set. The harness fails a test in which a warp issues more than one cycle after its
+       CTA's first abort.
+     - Top-level tests ``launch_trap``, ``launch_trap_large``, ``launch_trap_warp`` and
+       ``launch_trap_warp_large``, with the harness check of issue after an abort.
+   * - DR-70
+     - The collector's staging register takes a new instruction in the cycle its beat 1 leaves.
+       If the shift of the upper lanes could fire in the same edge, the shifted lanes would
+       overwrite the new beat 0.
+     - medium
+     - A load takes priority over the shift, and the register is free for a load only when it is
+       empty or beat 1 leaves, while the shift fires only when beat 0 leaves. The LSU takes a
+       whole warp register per transfer and does not use this path.
+     - The top-level tests with back-to-back FMA issue (``fma_peak``, ``fma_random``,
+       ``packed_peak`` and their Large variants).
+   * - DR-71
+     - The dispatcher commits a CTA while the last warp's launch fields are read a cycle ahead.
+       If the look-ahead read the next CTA's fields before the commit, the last warp would start
+       with the wrong mask or PC.
+     - medium
+     - The fields of the next step are read from the warp list a cycle ahead into registers.
+       The dispatch checker asserts that the commit is followed by step 0, that the steps follow
+       one another up to the last, that the last-warp flag is right and that the fields shown
+       with each step are that step's.
+     - Top-level test ``launch_stream`` (a gap-free stream of small CTAs) and the dispatch
+       checker's consecutive-step assertions.
+   * - DR-72
+     - The stage-1 routing field names only operand sources, so a change that folded the
+       product and addend negations into it would need new encodings.
+     - low
+     - The negations stay decoded from the function (``negate_product`` and
+       ``negate_addend``). The field carries no sign control.
+     - No separate test. The FMA unit vectors of FMSUB, FNMSUB and FNMADD cover the negations.
+   * - DR-73
+     - Trace P of the protocol models: a load refused for a full pending-request table after
+       the last MSHR has freed is woken by no MSHR free, while the table stays full of filled
+       requests waiting for the writeback.
+     - high
+     - The table has 64 entries, one per LSU line tag, and an entry keeps its tag until the
+       answer, so the LSU holds a load while the table is full. The L1D checker asserts that no
+       load meets a full table (``a_prt_room_for_load``). Not proved.
+     - The assertion in every top-level test, and ``table_drain`` and ``table_drain_large``,
+       which do not reach the state of the trace.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -471,11 +471,17 @@ request that arrives in between cannot take it and the replay is not refused aga
 - The hold ends when the matching request is decided, whatever the outcome, or when the entry
   is dropped, or at launch. It covers one allocation, which is all a one-line instruction
   needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again. So can the
-  held request itself when the pending-request table is full, which holds no units, or when
-  its line waits in the miss queue.
-- A waiter refused for a full pending-request table or a queued line is woken by MSHR frees
-  like the others. If its replay is refused again, it gives the wake back (see below) and waits
-  again, until the table has room or the line has its MSHR.
+  held request itself when its line waits in the miss queue.
+- A waiter refused for a queued line is woken by MSHR frees like the others. If its replay is
+  refused again, it gives the wake back (see below) and waits again, until the line has its
+  MSHR.
+- A load is never refused for a full pending-request table. The table has 64 entries, one per
+  line tag of the LSU, and an entry keeps its request's tag in use until the answer, so while
+  the table is full the LSU has no tag left and holds its next load. The L1D still refuses a
+  load miss for a full table, but the checker asserts that no load meets one
+  (``a_prt_room_for_load``). A waiter on the table would need a wake from written-back
+  requests, because the table can stay full of filled requests after their last MSHR has
+  freed.
 - ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
   count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided

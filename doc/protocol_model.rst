@@ -32,8 +32,9 @@ The message model was then brought to the same flow. It found that a load refuse
 pending-request table can wait for good, because the notes wake it only by MSHR frees and the
 table can be full of filled requests that wait for the writeback while no MSHR is open (trace
 P). The model passes with such a load waiting for a freed table entry instead
-(``TABLE_WAITS_ENTRY``), which is not yet in the notes or the RTL. The pipeline model answers
-every filled request in the cycle after its fill, so it cannot reach this case.
+(``TABLE_WAITS_ENTRY``). The RTL does not reach the case, because the table has as many entries
+as the LSU has line tags, which the model leaves out (see trace P). The pipeline model answers
+every filled request in the cycle after its fill, so it cannot reach this case either.
 
 Message model
 -------------
@@ -1009,7 +1010,7 @@ P. A load refused for a full table of filled requests is never woken.
    The pipeline model answers every filled request in the cycle after its fill, where
    ``REFUSAL_JOINS_WAKE`` already covers a refusal in that cycle, so it cannot reach this
    case. The message model passes with a waiter on the table woken by written-back requests
-   (``TABLE_WAITS_ENTRY``). Neither the notes nor the RTL have that rule yet.
+   (``TABLE_WAITS_ENTRY``). The RTL has no such rule and, as given below, does not need it.
 
    Found with two checker threads and three lines. The steps above are the shortest trace,
    from one checker thread at three lines (3,488,766 states, 263 s), and the two-line default
@@ -1034,9 +1035,11 @@ P. A load refused for a full table of filled requests is never woken.
    the load because the 64 filled requests hold its 64 line tags (the LSU stalls on busy line
    tags rather than raising a refusal, as the microarchitecture notes give under LSU and L1D),
    and a writeback frees a tag and a table entry together, so a load never meets a table that
-   is full of loads. The tests cannot show that from the ports, and they do not show that the
-   case is unreachable: a table entry held after its tag is freed would reach it. The fault of
-   the notes stands until they give the waiter a wake from written-back requests.
+   is full of loads. The tests cannot show that from the ports. The L1D checker now asserts it
+   (``a_prt_room_for_load``: no load request while the table is full), and the notes give the
+   bound under Held resources. The assertion held in every top-level test of ``make test`` on
+   both builds. That is a check in simulation, not a proof, and a change that kept a table
+   entry after its tag is freed would reach the trace, which the assertion would then report.
 
 What the models leave out
 -------------------------
@@ -1066,8 +1069,8 @@ What the models leave out
   instructions the pending-request table never fills, so trace P and the held-unit covers are
   not reached there.
 - The L1D reads the LSU's holds directly, not through ``held_count``. The LSU's per-number
-  records of load table entries, atomic slots and store error masks, and the size of the load
-  table, are not modelled.
+  records of load table entries, atomic slots and store error masks, the size of the load
+  table and the 64 line tags, are not modelled.
 - R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
   to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
 - The fill buffer answers every filled request in the cycle after its fill. Its rate of one

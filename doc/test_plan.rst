@@ -442,4 +442,5 @@ at the watchdog.
 Neither kernel checks that it reaches the state, because a refusal of one instruction is not
 probed. Both pass with REPLAY_MSHR at zero and no replay of warp 0's load in the retire trace, so
 they do not reach it. The timing seen is given with trace P in the protocol models of the memory
-path.
+path. The L1D checker asserts that no load request meets a full table (``a_prt_room_for_load``),
+in these and every other top-level test, because the LSU's 64 line tags bound the table.
