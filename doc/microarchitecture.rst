@@ -346,9 +346,12 @@ acceptance is decided.
   or an atomic lane), when it is handed to shared memory or to the fence queue, or when the
   check stage retires it because no lane is left to access. The LSU strobes ``accept_valid``
   from its request stage, at most once a cycle for the whole LSU: in the cycle the L1D takes
-  the last request, and for a hand-over or a retirement at the check stage in the next cycle,
-  when the instruction passes the request stage. A warp's acceptances come in sequence order,
-  so ``accept_valid`` carries no number.
+  the last request, and for a hand-over at the check stage in the next cycle, when the
+  instruction passes the request stage. A retirement at the check stage waits in the request
+  stage until the writeback port grants its final writeback, and is accepted in the cycle
+  after the grant, which is the cycle in which that writeback is offered to the collector.
+  The acceptance therefore never depends on the writeback arbitration of its own cycle. A
+  warp's acceptances come in sequence order, so ``accept_valid`` carries no number.
 - The LSU keeps per warp the number of the oldest unaccepted instruction. It rises by one at
   every acceptance of the warp and nothing else moves it. The scheduler keeps the same count,
   and the number of the next issue.
