@@ -60,7 +60,10 @@ module sct_l1d_chk
     input logic                     mq_full,
     input logic                     req_held,
     input logic                     fresh_alloc,     // a load miss takes an MSHR or queue slot
-    input int unsigned              alloc_units,     // free MSHRs while the queue is empty, free slots
+    input int unsigned              mq_free,         // free miss-queue slots
+    input logic                     mq_empty,
+    input int unsigned              units_kept,      // the unit count the decision reads
+    input int unsigned              free_kept,       // the free MSHR count kept with it
     input int unsigned              alloc_reserved,  // held or just freed for woken replays
     input logic                     mshr_merge,
     input logic [        MSHRS-1:0] mshr_stale,
@@ -118,6 +121,21 @@ module sct_l1d_chk
   assert property (miss_take |-> !prt_full);
 
   // HELD ALLOCATIONS
+  // The units are free MSHRs while the queue is empty and free slots otherwise. The L1D keeps
+  // them in registers, which must agree with the MSHR states and the queue.
+  int unsigned mshr_free_count;
+  int unsigned alloc_units;
+
+  assign mshr_free_count = $countones(~mshr_busy);
+  assign alloc_units = mq_free + (mq_empty ? mshr_free_count : 0);
+
+  a_free_count :
+  assert property (free_kept == mshr_free_count)
+  else $error("free MSHR count %0d with %0d MSHRs free", free_kept, mshr_free_count);
+  a_unit_count :
+  assert property (units_kept == alloc_units)
+  else $error("unit count %0d with %0d units", units_kept, alloc_units);
+
   // A miss without a hold may take an allocation only beyond those kept for woken replays.
   a_hold_for_its_replay :
   assert property (fresh_alloc && !req_held |-> alloc_units > alloc_reserved)
@@ -289,7 +307,10 @@ bind sct_l1d sct_l1d_chk u_chk (
     .mq_full       (32'(u_miss.mq_count_q) == u_miss.MQ_ENTRIES),
     .req_held      (dmem.req_held),
     .fresh_alloc   (miss_take && !u_miss.new_merge),
-    .alloc_units   (32'(u_miss.units)),
+    .mq_free       (u_miss.MQ_ENTRIES - 32'(u_miss.mq_count_q)),
+    .mq_empty      (u_miss.mq_empty),
+    .units_kept    (32'(u_miss.units_q)),
+    .free_kept     (32'(u_miss.free_count_q)),
     .alloc_reserved(32'(reserved)),
     .mshr_merge    (u_miss.new_merge),
     .mshr_stale    (u_miss.stale_q),

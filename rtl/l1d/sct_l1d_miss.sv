@@ -178,18 +178,11 @@ module sct_l1d_miss
   // ALLOCATION UNITS
   // A new miss takes a free MSHR while the queue is empty and a queue slot otherwise. Held and
   // just freed units are kept for woken replays, so a fresh miss needs one beyond them.
-  logic [MSHR_W:0] free_count;
-  logic [MSHR_W+1:0] units;
-  logic unit_room;
+  logic [  MSHR_W:0] free_count_q;
+  logic [MSHR_W+1:0] units_q;
+  logic              unit_room;
 
-  always_comb begin
-    free_count = '0;
-    for (int m = 0; m < MSHRS; m++) free_count = free_count + (MSHR_W + 1)'(!mshr_busy[m]);
-  end
-
-  assign units = (MSHR_W + 2)'(MQ_ENTRIES) - (MSHR_W + 2)'(mq_count_q) +
-      (mq_empty ? (MSHR_W + 2)'(free_count) : '0);
-  assign unit_room = held_i ? (units != '0) : (32'(units) > 32'(reserved_i));
+  assign unit_room = held_i ? (units_q != '0) : (32'(units_q) > 32'(reserved_i));
 
   // The queue head takes the first free MSHR, so a new miss queues behind it.
   assign mq_pop = !mq_empty && any_free;
@@ -387,8 +380,13 @@ module sct_l1d_miss
   assign install_data_o = fill_line;
 
   // The MSHR frees once nothing is left to answer and no request merges into it this cycle.
-  assign fe_done = (fe_state_q == FE_ANSWER) && !(|(ans_match &
-      ~(PRT_ENTRIES'(ans_fire) << ans_idx))) && !(new_merge && (merge_idx == fe_mshr_q));
+  logic fe_answered;
+  logic fe_merge;  // a miss of this cycle would merge into the answering MSHR
+
+  assign fe_answered = (fe_state_q == FE_ANSWER) && !(|(ans_match &
+      ~(PRT_ENTRIES'(ans_fire) << ans_idx)));
+  assign fe_merge = (|mshr_merge) && (merge_idx == fe_mshr_q);
+  assign fe_done = fe_answered && !(miss_i && fe_merge);
   assign fe_start = fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
   assign mshr_freed_o = fe_done;
 
@@ -538,6 +536,63 @@ module sct_l1d_miss
         mq_tail_q             <= mq_tail_q + mq_idx_t'(1);
       end
       mq_count_q <= mq_count_q + (MQ_W + 1)'(new_queue) - (MQ_W + 1)'(mq_pop);
+    end
+  end
+
+  // UNIT COUNTS
+  // The counts of the next cycle are worked out both without and with a load miss in this one,
+  // and each both without and with an MSHR that frees. The miss and the free come late in the
+  // cycle, so they only select among the sums.
+  logic [    MQ_W:0] mq_count_idle;
+  logic [    MQ_W:0] mq_count_miss;
+  logic [  MSHR_W:0] free_idle;
+  logic [  MSHR_W:0] free_miss;
+  logic              freed_idle;
+  logic              freed_miss;
+  logic [  MSHR_W:0] free_next;
+  logic [MSHR_W+1:0] units_next;
+
+  function automatic logic [MSHR_W+1:0] units_of(input logic [MQ_W:0] queued,
+                                                 input logic [MSHR_W:0] free);
+    return (MSHR_W + 2)'(MQ_ENTRIES) - (MSHR_W + 2)'(queued) +
+        ((queued == '0) ? (MSHR_W + 2)'(free) : '0);
+  endfunction
+
+  always_comb begin
+    mq_count_idle = mq_count_q - (MQ_W + 1)'(mq_pop);
+    free_idle     = free_count_q - (MSHR_W + 1)'(mq_pop);
+    freed_idle    = fe_answered;
+    freed_miss    = fe_answered;
+    if (|mshr_merge) begin
+      mq_count_miss = mq_count_idle;
+      free_miss     = free_idle;
+      freed_miss    = fe_answered && !fe_merge;
+    end else if (mq_empty && any_free) begin
+      mq_count_miss = mq_count_idle;
+      free_miss     = free_count_q - (MSHR_W + 1)'(1);
+    end else begin
+      mq_count_miss = mq_count_idle + (MQ_W + 1)'(1);
+      free_miss     = free_idle;
+    end
+
+    if (miss_i) begin
+      free_next  = freed_miss ? free_miss + (MSHR_W + 1)'(1) : free_miss;
+      units_next = freed_miss ? units_of(mq_count_miss, free_miss + (MSHR_W + 1)'(1)) :
+          units_of(mq_count_miss, free_miss);
+    end else begin
+      free_next  = freed_idle ? free_idle + (MSHR_W + 1)'(1) : free_idle;
+      units_next = freed_idle ? units_of(mq_count_idle, free_idle + (MSHR_W + 1)'(1)) :
+          units_of(mq_count_idle, free_idle);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_count_q <= (MSHR_W + 1)'(MSHRS);
+      units_q      <= (MSHR_W + 2)'(MQ_ENTRIES + MSHRS);
+    end else begin
+      free_count_q <= free_next;
+      units_q      <= units_next;
     end
   end
 
