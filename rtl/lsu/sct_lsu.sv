@@ -476,7 +476,7 @@ module sct_lsu
   logic       [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
   logic       [NUM_WARPS-1:0]            woken;
   logic                                  arrive_woken;
-  logic       [   RANK_W-1:0]            arrive_rank;
+  logic       [NUM_WAIT_RES-1:0]         arrive_woken_of;  // a refusal for each resource
   logic       [NUM_WARPS-1:0]            wake_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
@@ -520,14 +520,22 @@ module sct_lsu
     assign woken[w] = waiting[w] && (WAKE_W'(rank) < freed_of(wait_res_q[w], freed));
   end
 
+  // The waiters are counted for every resource ahead of the L1D's decision, which then only
+  // selects the resource of its refusal.
   always_comb begin
-    arrive_rank = '0;
-    for (int v = 0; v < NUM_WARPS; v++) begin
-      arrive_rank = arrive_rank + RANK_W'(waiting[v] && (wait_res_q[v] == dmem.req_res));
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      logic [RANK_W-1:0] count;
+      count = '0;
+      for (int v = 0; v < NUM_WARPS; v++) begin
+        count = count + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_e'(r)));
+      end
+      arrive_woken_of[r] = WAKE_W'(count) < freed[r];
+    end
+    arrive_woken = 1'b0;
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
     end
   end
-
-  assign arrive_woken = WAKE_W'(arrive_rank) < freed_of(dmem.req_res, freed);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -621,32 +629,53 @@ module sct_lsu
   // cycle as held too, because they are handed out only now.
   logic     [NUM_WARPS-1:0] hold_q;
   mem_seq_t                 hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] hold_wake;    // woken for a freed unit
+  logic     [NUM_WARPS-1:0] hold_drop;    // dropped or launched
+  logic                     hold_arrive;  // a refusal woken in its own cycle
+  logic                     hold_decided;  // the held request is decided
   logic     [NUM_WARPS-1:0] hold_set;
   logic     [NUM_WARPS-1:0] hold_end;
   logic     [ HELD_W-1:0]   held_count_q;
+  logic     [ HELD_W-1:0]   held_base;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      hold_set[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
-      hold_end[w] = hold_q[w] && (drop_warp[w] ||
-          (q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
-           (q_inst_q.seq == hold_seq_q[w])));
+      hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
+      hold_drop[w] = hold_q[w] && drop_warp[w];
     end
-    if (res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR)) hold_set[q_inst_q.warp] = 1'b1;
     if (warp_ctl.init_valid) begin
-      hold_set[warp_ctl.init_warp] = 1'b0;
-      hold_end[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
+      hold_wake[warp_ctl.init_warp] = 1'b0;
+      hold_drop[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
     end
   end
+
+  assign hold_decided = q_line_go && dmem.req_ready && hold_q[q_inst_q.warp] &&
+      (q_inst_q.seq == hold_seq_q[q_inst_q.warp]) && !hold_drop[q_inst_q.warp];
+  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
+      !hold_wake[q_inst_q.warp] &&
+      !(warp_ctl.init_valid && (warp_ctl.init_warp == q_inst_q.warp));
+
+  always_comb begin
+    hold_set = hold_wake;
+    hold_end = hold_drop;
+    if (hold_arrive) hold_set[q_inst_q.warp] = 1'b1;
+    if (hold_decided) hold_end[q_inst_q.warp] = 1'b1;
+  end
+
+  // Only the request in the staging register can start or end a hold on the L1D's decision of
+  // this cycle. The count is summed without it, and the decision selects one step up or down.
+  assign held_base = held_count_q - HELD_W'($countones(hold_drop)) +
+      HELD_W'($countones(hold_wake));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q       <= '0;
       held_count_q <= '0;
     end else begin
-      hold_q       <= (hold_q & ~hold_end) | hold_set;
-      held_count_q <= held_count_q + HELD_W'($countones(hold_set)) -
-          HELD_W'($countones(hold_end));
+      hold_q <= (hold_q & ~hold_end) | hold_set;
+      if (hold_arrive && !hold_decided) held_count_q <= held_base + HELD_W'(1);
+      else if (hold_decided && !hold_arrive) held_count_q <= held_base - HELD_W'(1);
+      else held_count_q <= held_base;
     end
   end
 

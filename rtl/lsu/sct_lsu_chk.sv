@@ -17,6 +17,10 @@ module sct_lsu_chk
     input lane_mask_t req_lanes,
     input dmem_tag_t  req_tag,
 
+    // HELD ALLOCATIONS
+    input logic [NUM_WARPS-1:0] hold,
+    input logic [   HELD_W-1:0] held_count,
+
     // EVENTS AND TRAPS
     input logic       [NUM_PARTITIONS-1:0] refuse_valid,
     input lane_mask_t [NUM_PARTITIONS-1:0] refuse_mask,
@@ -148,6 +152,12 @@ module sct_lsu_chk
   ));
   a_req_lanes :
   assert property (req_valid |-> req_lanes != '0);
+
+  // HELD ALLOCATIONS
+  // The count of held units is summed apart from the hold flags, so it must match them.
+  a_held_count :
+  assert property (32'(held_count) == $countones(hold))
+  else $error("held count %0d with %0d holds", held_count, $countones(hold));
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
   // was refused at a local step before anything of it was recorded.
@@ -362,6 +372,8 @@ bind sct_lsu sct_lsu_chk u_chk (
     .req_line        (dmem.req_line),
     .req_lanes       (dmem.req_lanes),
     .req_tag         (dmem.req_tag),
+    .hold            (hold_q),
+    .held_count      (held_count_q),
     .refuse_valid    (chk_refuse_valid),
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),
