@@ -352,8 +352,9 @@ module sct_lsu
   line_addr_t                  q_line_q;
   lane_mask_t                  q_lanes_q;
   dmem_tag_t                   q_tag_q;
-  logic       [ LINE_BITS-1:0] q_wdata_q;
-  logic       [LINE_BYTES-1:0] q_wstrb_q;
+  logic       [ LINE_BITS-1:0] q_wdata_q [2];
+  logic       [LINE_BYTES-1:0] q_wstrb_q [2];
+  logic                        q_wsel_q;  // store data buffer of the staged request
   logic       [           4:0] q_word_q;
   logic       [           4:0] q_lane_q;
   word_t                       q_adata_q;
@@ -422,13 +423,27 @@ module sct_lsu
           (q_load_kind == Q_BEHIND) ? c_inst_q.mask : move_lanes;
       q_cause_q <= c_trap.cause;
       q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
-      q_wdata_q <= store_data;
-      q_wstrb_q <= store_strb;
       q_word_q  <= c_addr_q[lead][LINE_OFF_W-1:2];
       q_lane_q  <= lead;
       q_adata_q <= (c_inst_q.mem.kind == MEM_LR) ? '0 : c_data_q[lead];
       q_lit_q   <= c_lit_q;
       q_slot_q  <= c_slot_q;
+    end
+  end
+
+  // STORE DATA BUFFERS
+  // The line image is written to the buffer that the staged request does not use, in every
+  // cycle in which the check stage holds a store, and the staging register takes that buffer
+  // when it loads the store. The wide write then does not wait for the L1D's decision.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) q_wsel_q <= 1'b0;
+    else if (q_load && (c_class_q == OP_GSTORE)) q_wsel_q <= !q_wsel_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_valid_q && (c_class_q == OP_GSTORE)) begin
+      q_wdata_q[!q_wsel_q] <= store_data;
+      q_wstrb_q[!q_wsel_q] <= store_strb;
     end
   end
 
@@ -441,8 +456,8 @@ module sct_lsu
   assign dmem.req_last = q_final_q;
   assign dmem.req_gen = gen_q[q_inst_q.warp];
   assign dmem.req_pc = q_inst_q.pc;
-  assign dmem.req_wdata = q_wdata_q;
-  assign dmem.req_wstrb = q_wstrb_q;
+  assign dmem.req_wdata = q_wdata_q[q_wsel_q];
+  assign dmem.req_wstrb = q_wstrb_q[q_wsel_q];
   assign dmem.req_word = q_word_q;
   assign dmem.req_lane = q_lane_q;
   assign dmem.req_adata = q_adata_q;

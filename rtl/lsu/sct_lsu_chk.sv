@@ -10,12 +10,14 @@ module sct_lsu_chk
     input logic rst_ni,
 
     // LINE REQUESTS
-    input logic       req_valid,
-    input logic       req_ready,
-    input dmem_kind_e req_kind,
-    input line_addr_t req_line,
-    input lane_mask_t req_lanes,
-    input dmem_tag_t  req_tag,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input dmem_kind_e                  req_kind,
+    input line_addr_t                  req_line,
+    input lane_mask_t                  req_lanes,
+    input dmem_tag_t                   req_tag,
+    input logic       [ LINE_BITS-1:0] req_wdata,
+    input logic       [LINE_BYTES-1:0] req_wstrb,
 
     // HELD ALLOCATIONS
     input logic [NUM_WARPS-1:0] hold,
@@ -149,6 +151,10 @@ module sct_lsu_chk
       req_lanes
   ) && $stable(
       req_tag
+  ) && $stable(
+      req_wdata
+  ) && $stable(
+      req_wstrb
   ));
   a_req_lanes :
   assert property (req_valid |-> req_lanes != '0);
@@ -372,6 +378,8 @@ bind sct_lsu sct_lsu_chk u_chk (
     .req_line        (dmem.req_line),
     .req_lanes       (dmem.req_lanes),
     .req_tag         (dmem.req_tag),
+    .req_wdata       (dmem.req_wdata),
+    .req_wstrb       (dmem.req_wstrb),
     .hold            (hold_q),
     .held_count      (held_count_q),
     .refuse_valid    (chk_refuse_valid),
