@@ -260,10 +260,27 @@ module sct_lsu_load
     end
   end
 
-  assign drained_go = !r1_valid_q && (|drained) && wb_gnt_i;
-  assign out_idx = r1_valid_q ? r1_lit_q : drained_idx;
+  // The search over the table is registered, so it stays off the writeback arbitration. The
+  // entry found is checked again when it is offered, because it may have retired or been left
+  // behind by a relaunch since.
+  logic     drain_q;
+  lit_idx_t drain_idx_q;
+  logic     drain_ok;
 
-  assign wb_valid_o = r1_valid_q ? r1_needs_wb : (|drained);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) drain_q <= 1'b0;
+    else drain_q <= |drained;
+  end
+
+  always_ff @(posedge clk_i) begin
+    drain_idx_q <= drained_idx;
+  end
+
+  assign drain_ok = drain_q && drained[drain_idx_q];
+  assign drained_go = !r1_valid_q && drain_ok && wb_gnt_i;
+  assign out_idx = r1_valid_q ? r1_lit_q : drain_idx_q;
+
+  assign wb_valid_o = r1_valid_q ? r1_needs_wb : drain_ok;
   assign wb_part_o = lit_part_q[out_idx];
 
   always_comb begin
@@ -301,7 +318,7 @@ module sct_lsu_load
         if (lit_stale[e] && (lit_pend_q[e] == '0) && !inc) lit_valid_q[e] <= 1'b0;
       end
       if (r1_adv && r1_final) lit_valid_q[r1_lit_q] <= 1'b0;
-      if (drained_go) lit_valid_q[drained_idx] <= 1'b0;
+      if (drained_go) lit_valid_q[drain_idx_q] <= 1'b0;
       if (alloc_i) begin
         lit_valid_q[lit_idx_o] <= 1'b1;
         lit_acc_q[lit_idx_o]   <= 1'b0;
