@@ -31,7 +31,7 @@ module sct_lsu
 
   typedef enum logic [1:0] {
     Q_LINE   = 2'd0,
-    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue
+    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue, or retired
     Q_RETIRE = 2'd2,  // every lane trapped
     Q_BEHIND = 2'd3   // a local step refused behind an older instruction
   } q_kind_e;
@@ -386,7 +386,7 @@ module sct_lsu
   assign q_line_go = q_line_req && q_order_ok;
   assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
   assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
-      (q_kind_q == Q_RETIRE) ? q_retire_gnt : 1'b1);
+      (q_kind_q != Q_RETIRE));
   assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
   assign q_take = q_line_go && dmem.req_ready && !dmem.req_refuse;
   assign q_acc = q_adv && !q_ref;
@@ -404,6 +404,10 @@ module sct_lsu
       if (q_load) begin
         q_kind_q  <= q_load_kind;
         q_final_q <= q_final;
+      end else if (q_retire_gnt) begin
+        // A retirement is accepted in the cycle after its final writeback is granted, so the
+        // acceptance and the staging register's loads do not wait on the writeback arbitration.
+        q_kind_q <= Q_ACCEPT;
       end
     end
   end
