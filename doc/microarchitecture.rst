@@ -317,6 +317,10 @@ all four, so the LSU takes a whole warp register per transfer instead:
   and the request stage, which presents one request a cycle to the L1D. A refused request
   hands back every lane of its instruction not yet accepted, and a replay arrives as a new
   transfer with ``replay`` set and its own sequence number.
+- The request stage keeps store line images in two buffers. The check stage writes its image
+  into the buffer that the staged request does not use, and the request stage takes that
+  buffer when it loads the line. The wide image is therefore loaded without waiting for the
+  L1D's decision on the staged request.
 - Reset empties both the staging register and the input registers. An abort does not touch
   them: an instruction already collected goes through the LSU and retires as any other.
 
@@ -445,6 +449,10 @@ request that arrives in between cannot take it and the replay is not refused aga
   abort, or a refusal of the replay for another resource, could leave the remaining waiters
   with nothing to wake them.
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
+- The counts on both sides are registers, so the decision compares registered values. The
+  L1D works out its free MSHRs and units for the next cycle both with and without a load miss
+  in the current one, and the miss selects one. The LSU counts the holds that start or end
+  apart from the staged request, and the decision on that request moves the sum by one.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
