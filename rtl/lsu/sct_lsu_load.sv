@@ -312,7 +312,8 @@ module sct_lsu_load
 
         inc = line_acc && (line_lit_i == lit_idx_t'(e));
         dec = r1_adv && (r1_lit_q == lit_idx_t'(e));
-        lit_pend_q[e] <= lit_pend_q[e] + 6'(inc) - 6'(dec);
+        // The writeback grant comes late, so it only selects between the two sums.
+        lit_pend_q[e] <= dec ? lit_pend_q[e] + 6'(inc) - 6'(1) : lit_pend_q[e] + 6'(inc);
         if ((inc && line_final_i) || drop_acc_i[e]) lit_acc_q[e] <= 1'b1;
         // An entry left behind by a relaunched warp frees once its lines are back.
         if (lit_stale[e] && (lit_pend_q[e] == '0) && !inc) lit_valid_q[e] <= 1'b0;
