@@ -88,6 +88,23 @@ non-zero, with no other warp able to raise it.
      - ``abort_replay_drain``
    * - Two traps of one CTA retire in consecutive cycles, with whole and split refills
      - ``trap_pair``, ``trap_pair_sweep``, ``trap_pair_split``
+   * - A store with misaligned lanes right behind a load refused for an MSHR. The store is
+       refused behind with every lane, and its replay traps on the misaligned lanes alone and
+       writes the others
+     - ``store_misaligned_behind``
+   * - A store with a misaligned lane refused for order behind another warp's miss, and a store
+       with another misaligned lane right behind it. The report carries the first store's lane
+       alone
+     - ``store_misaligned_behind_store``
+   * - A split load with a misaligned lane, reported a cycle before the collector takes its last
+       writeback, and an ECALL of a lower warp (``trap_early_ecall``) or a higher warp
+       (``trap_early_ecall_above``) of the CTA, swept over the cycles around them in 36 CTAs.
+       The first trap is decided by retirement
+     - ``trap_early_ecall``, ``trap_early_ecall_above``
+   * - Loads of a warp, the first with a misaligned lane, issued as another warp's ECALL aborts
+       the CTA, refused after the abort and dropped on arrival, in 32 CTAs with the read latency
+       varied, then a CTA that completes on the same slots
+     - ``abort_refusal`` (Small), ``abort_refusal_large``
    * - Conflict-free shared loads and word stores from every resident warp; the round counter
        equals the model's count of rounds and the busy counter lies between the rounds and the
        cycles
@@ -98,6 +115,23 @@ non-zero, with no other warp able to raise it.
        (``div_turn_lock_shared``, ``mix_all``, ``smem``); the harness performs shared accesses in
        the order shared memory takes them and fails if a warp's accesses are taken out of issue
        order, a lane twice, or an access never
+
+The harness times a retirement by the cycle in which the collector takes the final writeback,
+because the bank write is not probed. By the microarchitecture notes, a writeback that merges into
+a partly written row is written a cycle later, and the harness cannot tell which of the two
+cycles the rule of the first trap means. In ``trap_early_ecall_above``, CTA 15 reports the ECALL of
+warp 3 in the cycle in which the collector takes the split load's last writeback. The harness
+sees both retire in that cycle and expects warp 2, the lower warp, while by the bank write the
+ECALL retires first. In the failing CTAs of both sweeps the answer is the same by either measure.
+The sweeps do not check that they reach these cycles. On both builds the ECALL is reported in
+the cycle of the load's take in CTA 15 and in the cycle of its report in CTAs 17 and 18.
+
+``abort_refusal`` does not check that a refusal arrived after the abort, because refusals are not
+probed. Its retire trace shows it. On the Small build (seed 605), in CTAs 4 and 20 the first of
+warp 0's loads issues in the cycle in which the abort is seen, is never replayed, and retires ten
+cycles later with no lane written and its misaligned lane reported once. In CTAs 3 and 19 it issues
+a cycle before the abort and the second load issues in that cycle. On the Large build
+(``abort_refusal_large``, seed 606), CTAs 4, 13 and 25 show the second pattern.
 
 Cover points
 ------------
@@ -208,6 +242,40 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
        with all warps resident
      - ``packed_peak``, ``packed_peak_large``
 
+Divide turn
+-----------
+
+These kernels put a lock holder that needs divides behind older warps that keep divides waiting
+at issue, so that a holder starved of divide credits stops the run at the cycle limit of its
+test line (``--max-cycles``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 25 15
+
+   * - Case
+     - Test
+     - Cycle limit
+   * - Every warp takes one global lock four times, with a REMU and a DIV in every spin
+       iteration and three divides in the critical section
+     - ``div_turn_lock``, ``div_turn_lock_large``
+     - 150,000 and 700,000
+   * - The same with the lock in shared memory
+     - ``div_turn_lock_shared``, ``div_turn_lock_shared_large``
+     - 150,000 and 700,000
+   * - The youngest warp of each partition frees its lock word after a chain of eight dependent
+       divides. The four oldest warps of the partition spin with sixteen divides into x0
+       between loads of the word, and the warps between them issue ALU and FMA work, so that
+       an older spinner has again been passed over by 32 issues whenever a credit returns
+     - ``div_turn_starve`` (Small), ``div_turn_starve_large`` (Large)
+     - 60,000
+
+The filler warps of ``div_turn_starve`` are needed because a warp held on a divide counts as
+passed over for the starvation priority. With divides alone issuing, the holder soon becomes
+the only starving warp when a credit returns and takes it without the turn. A variant with
+seven spinners and no fillers, run once outside the test list, passed on the copy without the
+turn described below (12,414 cycles, against 4,797 with the turn).
+
 Planted bugs
 ------------
 
@@ -226,13 +294,39 @@ testbench's cycle watchdog or cycle limit does.
        (``div_ok`` is ``div_free`` alone). The checker's turn assertions (``a_div_turn``,
        ``a_div_from_waiting``) are removed from the copy as well, so that only the kernel can
        catch the fault.
+     - ``div_turn_starve``, Small
+     - Caught: the cycle limit of 60,000 ends the run with the holder at its first divide and
+       two of the four spinners at theirs (3,187 cycles to completion without the fault)
+   * - The same fault
+     - ``div_turn_starve_large``, Large
+     - Caught: the cycle limit of 60,000 ends the run with both holders at their first divide
+       (3,570 cycles without the fault)
+   * - The same fault
+     - ``div_turn_lock_large``, Large
+     - Caught: the cycle limit of 700,000 ends the run with warp 31 held at the first divide
+       of its critical section (168,657 cycles without the fault)
+   * - The same fault
+     - ``div_turn_lock_shared_large``, Large
+     - Caught: the cycle limit of 700,000 ends the run with warp 31 held at the second divide
+       of its critical section (170,756 cycles without the fault)
+   * - The same fault
      - ``div_turn_lock``, Small
-     - Not caught: the test passes in 27,236 cycles (33,109 without the fault), far below its
+     - Not caught: the test passes in 27,257 cycles (33,130 without the fault), far below its
        limit of 150,000
    * - The same fault
      - ``div_turn_lock_shared``, Small
-     - Not caught: the test passes in 26,477 cycles (33,338 without the fault), against the
+     - Not caught: the test passes in 25,672 cycles (33,360 without the fault), against the
        same limit
+
+The cycle counts are from the top-level test runner (``make top``) on the named test lines,
+run alone. ``div_turn_starve`` also failed on the copy with three other seeds and read
+latencies of 110, 120 and 130 cycles, which the design passed in 3,347 to 3,390 cycles.
+``div_turn_lock`` and ``div_turn_lock_shared`` also run on the Large build, where they pass on
+the copy in 19,220 and 18,363 cycles (17,444 and 17,611 without the fault). We think their
+spinners leave gaps while they wait for the lock's atomic, so that at times no older warp
+waiting for a credit has been passed over by 32 issues, and the holder then takes the credit
+by the starvation priority. The Large variants have 15 spinners in the holder's partition, and
+there the holder did starve.
 
 Aborts and wake-ups
 -------------------
@@ -262,3 +356,90 @@ strobes in a few runs to see it:
 - ``abort_wake`` with a latency jitter of 30 cycles, seeds 601 and 602: three and one entries
   dropped before their replay, four and four woken stores refused for order and then dropped;
 - ``abort_wake_large``, seed 502, partition 0 only: one entry dropped before its replay.
+
+Traps during launch and launch streams
+--------------------------------------
+
+Dispatch launches a CTA's warps one per cycle, so a 32-warp CTA on the Large build takes 32
+cycles to launch and an 8-warp CTA on the Small build takes 8. These kernels put a trap of the
+CTA, or the completion of an earlier CTA, into those cycles. The harness checks the report of
+every CTA against the model's first trap, and fails a warp that issues more than a cycle after
+its CTA's first abort, also when its slot was launched after the abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - CTAs of 32 warps (Large) or 8 warps (Small) run one at a time on a warm instruction cache.
+       All warps run into a trap of their first fetch packet (illegal instruction, ECALL,
+       misaligned jump and branch behind ALU, multiply, FMA, ID and ballot results, misaligned
+       and shared-range loads and stores, a load miss and a divide), then an illegal
+       instruction k no-ops behind the entry for k from 0 to 40, then a CTA that completes
+     - ``launch_trap`` (Small), ``launch_trap_large``
+   * - The same CTAs declare T bytes of shared memory and every warp loads the byte at its warp
+       index, so warp T traps first, for every T from 1 to the last warp
+     - ``launch_trap_warp`` (Small), ``launch_trap_warp_large``
+   * - 72 CTAs of one, two and three warps in every ordered pair of sizes, offered with no gap,
+       with full and partial last warps, 16 or 32 registers, with and without shared memory and
+       with a varying number of no-ops before each thread stores its CTA and thread index
+     - ``launch_stream`` (both builds)
+
+The sweeps do not check that they reach the launch window, and the retire trace (``--trace``)
+shows where they land. With the trace of ``make top`` on the current RTL, the first trap report
+of warp 0 comes 8 cycles after its launch at the earliest. A warp's second fetch packet waits
+behind the first fetches of the warps launched after it, so no-ops move the trap in steps of 10
+to 40 cycles, and on the Large build only the first packet traps inside the window. There the
+first trap is reported 8, 14, 15, 16, 18, 28 and 29 cycles after warp 0's launch, and up to 21
+later warps are launched after the abort (277 launches in all, none of which issues). ``launch_trap_warp_large`` reports warps 1 to 9 at 27
+to 35 cycles, one cycle apart, so its aborts fall on the last three launch cycles and on each of
+the six cycles after them. On the Small build the window ends 7 cycles after warp 0's launch,
+and the earliest trap, at 8 cycles, lands just after it.
+
+In ``launch_stream`` the core takes the next descriptor 5 cycles after the previous CTA's last
+warp launch at the earliest (18 times on the Small build and 13 on the Large build), and never
+in that cycle. One completion report per build comes in the cycle in which another CTA's last
+warp is launched.
+
+Signed zeros
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - FMUL of +0 and -0 by zeros, normals, subnormals, infinities and NaNs both ways round,
+       FADD and FSUB of the same pairs, x - x and x + (-x), and the four fused forms with a zero
+       addend or an addend that cancels the product exactly, in every static and dynamic
+       rounding mode, with fflags read back per mode
+     - ``fp_signed_zero`` (both builds); FMA unit testbench, the same cases with every lane
+       active
+
+The expected values of ``fp_signed_zero`` come from the reference model. Its final memory for the
+kernel (6,400 results, 3,120 of them zeros, and 640 flag words) was also compared once with
+SoftFloat outside the test list and matched.
+
+Full pending-request table
+--------------------------
+
+Trace P of the protocol models of the memory path is a load refused for a full pending-request
+table after the last MSHR has freed, which no MSHR free then wakes. These kernels aim at it and
+expect every CTA to complete with the model's registers and memory, so a load left waiting fails
+at the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Every warp loads the same lines until the 64 table entries hold requests merged into one
+       or two MSHRs, and warp 0 then loads line B while the others write the bank of the first
+       fill writeback. 33 CTAs with the read latency swept over 31 cycles, so that warp 0's load
+       issues around the last beat of the refill
+     - ``table_drain`` (Small, 8 warps, two lines), ``table_drain_large`` (32 warps, one line)
+
+Neither kernel checks that it reaches the state, because a refusal of one instruction is not
+probed. Both pass with REPLAY_MSHR at zero and no replay of warp 0's load in the retire trace, so
+they do not reach it. The timing seen is given with trace P in the protocol models of the memory
+path.
