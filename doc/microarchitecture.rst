@@ -395,9 +395,11 @@ acceptance is decided.
   from its request stage, at most once a cycle for the whole LSU: in the cycle the L1D takes
   the last request, and for a hand-over at the check stage in the next cycle, when the
   instruction passes the request stage. A retirement at the check stage waits in the request
-  stage until the writeback port grants its final writeback, and is accepted in the cycle
-  after the grant, which is the cycle in which that writeback is offered to the collector.
-  The acceptance therefore never depends on the writeback arbitration of its own cycle. A
+  stage until the writeback port grants its final writeback, and stays there one more cycle,
+  the one in which that writeback is offered to the collector. It is accepted in that cycle,
+  and no request goes to the L1D in it. The acceptance therefore never depends on the
+  writeback arbitration of its own cycle, and the next instruction, loaded behind it, counts
+  it already when its order is checked. A
   warp's acceptances come in sequence order, so ``accept_valid`` carries no number.
 - The LSU keeps per warp the number of the oldest unaccepted instruction. It rises by one at
   every acceptance of the warp and nothing else moves it. The scheduler keeps the same count,
@@ -494,8 +496,13 @@ request that arrives in between cannot take it and the replay is not refused aga
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
 - The counts on both sides are registers, so the decision compares registered values. The
   L1D works out its free MSHRs and units for the next cycle both with and without a load miss
-  in the current one, and the miss selects one. The LSU counts the holds that start or end
-  apart from the staged request, and the decision on that request moves the sum by one.
+  in the current one, and the miss selects one. A miss that takes a new MSHR lowers the free
+  MSHRs, one that takes a queue slot lowers the free slots, and a merge moves neither.
+- The LSU's ``held_count`` equals the number of holds in every cycle. The LSU counts the holds
+  that start or end apart from the staged request, and the decision on that request moves the
+  sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
+  counted once, as a drop. The checkers assert in every cycle that each of these registered
+  counts equals the count taken from the holds, the MSHR states and the queue.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
