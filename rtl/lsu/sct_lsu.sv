@@ -31,7 +31,7 @@ module sct_lsu
 
   typedef enum logic [1:0] {
     Q_LINE   = 2'd0,
-    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue
+    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue, or retired
     Q_RETIRE = 2'd2,  // every lane trapped
     Q_BEHIND = 2'd3   // a local step refused behind an older instruction
   } q_kind_e;
@@ -352,8 +352,9 @@ module sct_lsu
   line_addr_t                  q_line_q;
   lane_mask_t                  q_lanes_q;
   dmem_tag_t                   q_tag_q;
-  logic       [ LINE_BITS-1:0] q_wdata_q;
-  logic       [LINE_BYTES-1:0] q_wstrb_q;
+  logic       [ LINE_BITS-1:0] q_wdata_q [2];
+  logic       [LINE_BYTES-1:0] q_wstrb_q [2];
+  logic                        q_wsel_q;  // store data buffer of the staged request
   logic       [           4:0] q_word_q;
   logic       [           4:0] q_lane_q;
   word_t                       q_adata_q;
@@ -385,7 +386,7 @@ module sct_lsu
   assign q_line_go = q_line_req && q_order_ok;
   assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
   assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
-      (q_kind_q == Q_RETIRE) ? q_retire_gnt : 1'b1);
+      (q_kind_q != Q_RETIRE));
   assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
   assign q_take = q_line_go && dmem.req_ready && !dmem.req_refuse;
   assign q_acc = q_adv && !q_ref;
@@ -403,6 +404,10 @@ module sct_lsu
       if (q_load) begin
         q_kind_q  <= q_load_kind;
         q_final_q <= q_final;
+      end else if (q_retire_gnt) begin
+        // A retirement is accepted in the cycle after its final writeback is granted, so the
+        // acceptance and the staging register's loads do not wait on the writeback arbitration.
+        q_kind_q <= Q_ACCEPT;
       end
     end
   end
@@ -422,13 +427,27 @@ module sct_lsu
           (q_load_kind == Q_BEHIND) ? c_inst_q.mask : move_lanes;
       q_cause_q <= c_trap.cause;
       q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
-      q_wdata_q <= store_data;
-      q_wstrb_q <= store_strb;
       q_word_q  <= c_addr_q[lead][LINE_OFF_W-1:2];
       q_lane_q  <= lead;
       q_adata_q <= (c_inst_q.mem.kind == MEM_LR) ? '0 : c_data_q[lead];
       q_lit_q   <= c_lit_q;
       q_slot_q  <= c_slot_q;
+    end
+  end
+
+  // STORE DATA BUFFERS
+  // The line image is written to the buffer that the staged request does not use, in every
+  // cycle in which the check stage holds a store, and the staging register takes that buffer
+  // when it loads the store. The wide write then does not wait for the L1D's decision.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) q_wsel_q <= 1'b0;
+    else if (q_load && (c_class_q == OP_GSTORE)) q_wsel_q <= !q_wsel_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_valid_q && (c_class_q == OP_GSTORE)) begin
+      q_wdata_q[!q_wsel_q] <= store_data;
+      q_wstrb_q[!q_wsel_q] <= store_strb;
     end
   end
 
@@ -441,8 +460,8 @@ module sct_lsu
   assign dmem.req_last = q_final_q;
   assign dmem.req_gen = gen_q[q_inst_q.warp];
   assign dmem.req_pc = q_inst_q.pc;
-  assign dmem.req_wdata = q_wdata_q;
-  assign dmem.req_wstrb = q_wstrb_q;
+  assign dmem.req_wdata = q_wdata_q[q_wsel_q];
+  assign dmem.req_wstrb = q_wstrb_q[q_wsel_q];
   assign dmem.req_word = q_word_q;
   assign dmem.req_lane = q_lane_q;
   assign dmem.req_adata = q_adata_q;
@@ -476,7 +495,7 @@ module sct_lsu
   logic       [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
   logic       [NUM_WARPS-1:0]            woken;
   logic                                  arrive_woken;
-  logic       [   RANK_W-1:0]            arrive_rank;
+  logic       [NUM_WAIT_RES-1:0]         arrive_woken_of;  // a refusal for each resource
   logic       [NUM_WARPS-1:0]            wake_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
@@ -520,14 +539,22 @@ module sct_lsu
     assign woken[w] = waiting[w] && (WAKE_W'(rank) < freed_of(wait_res_q[w], freed));
   end
 
+  // The waiters are counted for every resource ahead of the L1D's decision, which then only
+  // selects the resource of its refusal.
   always_comb begin
-    arrive_rank = '0;
-    for (int v = 0; v < NUM_WARPS; v++) begin
-      arrive_rank = arrive_rank + RANK_W'(waiting[v] && (wait_res_q[v] == dmem.req_res));
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      logic [RANK_W-1:0] count;
+      count = '0;
+      for (int v = 0; v < NUM_WARPS; v++) begin
+        count = count + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_e'(r)));
+      end
+      arrive_woken_of[r] = WAKE_W'(count) < freed[r];
+    end
+    arrive_woken = 1'b0;
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
     end
   end
-
-  assign arrive_woken = WAKE_W'(arrive_rank) < freed_of(dmem.req_res, freed);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -621,32 +648,53 @@ module sct_lsu
   // cycle as held too, because they are handed out only now.
   logic     [NUM_WARPS-1:0] hold_q;
   mem_seq_t                 hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] hold_wake;    // woken for a freed unit
+  logic     [NUM_WARPS-1:0] hold_drop;    // dropped or launched
+  logic                     hold_arrive;  // a refusal woken in its own cycle
+  logic                     hold_decided;  // the held request is decided
   logic     [NUM_WARPS-1:0] hold_set;
   logic     [NUM_WARPS-1:0] hold_end;
   logic     [ HELD_W-1:0]   held_count_q;
+  logic     [ HELD_W-1:0]   held_base;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
-      hold_set[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
-      hold_end[w] = hold_q[w] && (drop_warp[w] ||
-          (q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
-           (q_inst_q.seq == hold_seq_q[w])));
+      hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
+      hold_drop[w] = hold_q[w] && drop_warp[w];
     end
-    if (res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR)) hold_set[q_inst_q.warp] = 1'b1;
     if (warp_ctl.init_valid) begin
-      hold_set[warp_ctl.init_warp] = 1'b0;
-      hold_end[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
+      hold_wake[warp_ctl.init_warp] = 1'b0;
+      hold_drop[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
     end
   end
+
+  assign hold_decided = q_line_go && dmem.req_ready && hold_q[q_inst_q.warp] &&
+      (q_inst_q.seq == hold_seq_q[q_inst_q.warp]) && !hold_drop[q_inst_q.warp];
+  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
+      !hold_wake[q_inst_q.warp] &&
+      !(warp_ctl.init_valid && (warp_ctl.init_warp == q_inst_q.warp));
+
+  always_comb begin
+    hold_set = hold_wake;
+    hold_end = hold_drop;
+    if (hold_arrive) hold_set[q_inst_q.warp] = 1'b1;
+    if (hold_decided) hold_end[q_inst_q.warp] = 1'b1;
+  end
+
+  // Only the request in the staging register can start or end a hold on the L1D's decision of
+  // this cycle. The count is summed without it, and the decision selects one step up or down.
+  assign held_base = held_count_q - HELD_W'($countones(hold_drop)) +
+      HELD_W'($countones(hold_wake));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q       <= '0;
       held_count_q <= '0;
     end else begin
-      hold_q       <= (hold_q & ~hold_end) | hold_set;
-      held_count_q <= held_count_q + HELD_W'($countones(hold_set)) -
-          HELD_W'($countones(hold_end));
+      hold_q <= (hold_q & ~hold_end) | hold_set;
+      if (hold_arrive && !hold_decided) held_count_q <= held_base + HELD_W'(1);
+      else if (hold_decided && !hold_arrive) held_count_q <= held_base - HELD_W'(1);
+      else held_count_q <= held_base;
     end
   end
 

@@ -10,12 +10,18 @@ module sct_lsu_chk
     input logic rst_ni,
 
     // LINE REQUESTS
-    input logic       req_valid,
-    input logic       req_ready,
-    input dmem_kind_e req_kind,
-    input line_addr_t req_line,
-    input lane_mask_t req_lanes,
-    input dmem_tag_t  req_tag,
+    input logic                        req_valid,
+    input logic                        req_ready,
+    input dmem_kind_e                  req_kind,
+    input line_addr_t                  req_line,
+    input lane_mask_t                  req_lanes,
+    input dmem_tag_t                   req_tag,
+    input logic       [ LINE_BITS-1:0] req_wdata,
+    input logic       [LINE_BYTES-1:0] req_wstrb,
+
+    // HELD ALLOCATIONS
+    input logic [NUM_WARPS-1:0] hold,
+    input logic [   HELD_W-1:0] held_count,
 
     // EVENTS AND TRAPS
     input logic       [NUM_PARTITIONS-1:0] refuse_valid,
@@ -145,9 +151,19 @@ module sct_lsu_chk
       req_lanes
   ) && $stable(
       req_tag
+  ) && $stable(
+      req_wdata
+  ) && $stable(
+      req_wstrb
   ));
   a_req_lanes :
   assert property (req_valid |-> req_lanes != '0);
+
+  // HELD ALLOCATIONS
+  // The count of held units is summed apart from the hold flags, so it must match them.
+  a_held_count :
+  assert property (32'(held_count) == $countones(hold))
+  else $error("held count %0d with %0d holds", held_count, $countones(hold));
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
   // was refused at a local step before anything of it was recorded.
@@ -362,6 +378,10 @@ bind sct_lsu sct_lsu_chk u_chk (
     .req_line        (dmem.req_line),
     .req_lanes       (dmem.req_lanes),
     .req_tag         (dmem.req_tag),
+    .req_wdata       (dmem.req_wdata),
+    .req_wstrb       (dmem.req_wstrb),
+    .hold            (hold_q),
+    .held_count      (held_count_q),
     .refuse_valid    (chk_refuse_valid),
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),
