@@ -38,6 +38,7 @@ module sct_sfu_approx
   localparam int signed SMALL_ANGLE_EXP = -12;  // sin x = x and cos x = 1 below 2^-11
   localparam int signed EXP2_RANGE_EXP = 8;  // |x| >= 256 saturates exp2
   localparam int signed TURN_SHIFT = 26;
+  localparam int unsigned TURN_AMOUNT_W = $clog2(PROD_W);
   localparam logic [TURN_K_W-1:0] TURNS_PER_RADIAN = 33'h1_45F3_06DD;  // 2^35 / (2 pi), rounded
   localparam logic [TURN_W-1:0] QUARTER_TURN = 32'h4000_0000;
 
@@ -194,27 +195,35 @@ module sct_sfu_approx
     end
   end
 
-  // STAGE 2: TURNS OF THE ANGLE, EXP2 INTEGER AND FRACTION
+  // STAGE 2: TURNS PRODUCT AND SHIFT, EXP2 INTEGER AND FRACTION
+  // The product sum is registered and shifted into the turns fraction in the next stage, with
+  // the shift worked out here. The sum and the shift in one cycle came within 100 ps of the clock.
   logic [PROD_W-1:0] turn_product;
   sexp_t turn_shift;
-  logic [TURN_W-1:0] turns;
+  logic turn_left;
+  logic turn_zero;  // the shift leaves no product bit in the fraction
+  logic [TURN_AMOUNT_W-1:0] turn_amount;
   logic signed [FIX_W:0] exp2_signed;
 
   always_comb begin
     turn_product = (PROD_W'(s1_turn_high_q) << TURN_K_LO_W) +
         (PROD_W'(s1_turn_mid_q) << TURN_K_LOW_W) + PROD_W'(s1_turn_low_q);
-    turn_shift   = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
-    if (turn_shift >= sexp_t'(TURN_W)) turns = '0;
-    else if (turn_shift >= 0) turns = TURN_W'(turn_product << turn_shift);
-    else if (turn_shift <= -sexp_t'(PROD_W)) turns = '0;
-    else turns = TURN_W'(turn_product >> (-turn_shift));
+
+    turn_shift = s1_raw_exp_q - sexp_t'(TURN_SHIFT);
+    turn_left = turn_shift >= 0;
+    turn_zero = turn_shift >= sexp_t'(TURN_W) || turn_shift <= -sexp_t'(PROD_W);
+    turn_amount = TURN_AMOUNT_W'(turn_left ? turn_shift : -turn_shift);
+
     exp2_signed = side1_q.sign ? -$signed({1'b0, s1_fixed_q}) : $signed({1'b0, s1_fixed_q});
   end
 
   side_t side2_q;
   logic [MANT_W-1:0] s2_mant_q;
   sexp_t s2_exp_q;
-  logic [TURN_W-1:0] s2_turns_q;
+  logic [PROD_W-1:0] s2_turn_product_q;
+  logic s2_turn_left_q;
+  logic s2_turn_zero_q;
+  logic [TURN_AMOUNT_W-1:0] s2_turn_amount_q;
   logic signed [FIX_W:0] s2_exp2_q;
 
   always_ff @(posedge clk_i) begin
@@ -222,17 +231,25 @@ module sct_sfu_approx
       side2_q <= side1_q;
       s2_mant_q <= s1_mant_q;
       s2_exp_q <= s1_exp_q;
-      s2_turns_q <= turns;
+      s2_turn_product_q <= turn_product;
+      s2_turn_left_q <= turn_left;
+      s2_turn_zero_q <= turn_zero;
+      s2_turn_amount_q <= turn_amount;
       s2_exp2_q <= exp2_signed;
     end
   end
 
-  // STAGE 3: SIGNED TURNS, LOG2 ARGUMENT
+  // STAGE 3: TURNS, SIGNED TURNS, LOG2 ARGUMENT
+  logic [TURN_W-1:0] turns;
   logic [TURN_W-1:0] signed_turns;
   logic signed [LOG_T_W-1:0] log_t;
 
   always_comb begin
-    signed_turns = (side2_q.sign ? (~s2_turns_q + 1'b1) : s2_turns_q) +
+    if (s2_turn_zero_q) turns = '0;
+    else if (s2_turn_left_q) turns = TURN_W'(s2_turn_product_q << s2_turn_amount_q);
+    else turns = TURN_W'(s2_turn_product_q >> s2_turn_amount_q);
+
+    signed_turns = (side2_q.sign ? (~turns + 1'b1) : turns) +
         ((side2_q.func == SFU_COS) ? QUARTER_TURN : '0);
     // m in [1.5, 2) is taken as m / 2 so that log2 never cancels.
     if (s2_mant_q[FRAC_W-1])
