@@ -1,0 +1,3 @@
+#define WARPS 32
+#define SHARE 2
+#include "mshr_churn.S"

@@ -1,0 +1,2 @@
+#define CTAS 64
+#include "retire_check.S"

@@ -1,0 +1,2 @@
+#define REFUSED
+#include "retire_check.S"

@@ -1,0 +1,3 @@
+#define REFUSED
+#define CTAS 64
+#include "retire_check.S"

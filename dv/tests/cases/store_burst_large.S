@@ -1,0 +1,2 @@
+#define WARPS 8
+#include "store_burst.S"
