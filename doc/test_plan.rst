@@ -443,3 +443,59 @@ Neither kernel checks that it reaches the state, because a refusal of one instru
 probed. Both pass with REPLAY_MSHR at zero and no replay of warp 0's load in the retire trace, so
 they do not reach it. The timing seen is given with trace P in the protocol models of the memory
 path.
+
+Check-stage retirements, store bursts and MSHR churn
+----------------------------------------------------
+
+An instruction with no lane left to access retires at the LSU's check stage and waits in the
+request stage until its writeback is granted. Store line images pass through two buffers of the
+request stage, and the free MSHR and unit counts and the held-allocation counts are registers on
+both sides of the L1D decision. These kernels keep those paths busy and compare every load
+result and the final memory with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - One-warp CTAs, every third of which splits off its even lanes to issue three loads and
+       then a load, store or shared access that fails on every lane (causes 5, 6 and 10),
+       followed by a store and a load of the same word. The trap is taken next to load
+       writebacks of its own warp and of others. The other CTAs keep four loads in flight under
+       divergence and load back each partial store
+     - ``retire_check`` (Small, 24 CTAs), ``retire_check_large`` (64 CTAs)
+   * - The same with the three loads gathering 48 lines, so that the failing instruction is
+       refused behind a load refused for MSHRs; each of the three failing instructions must
+       show a replay and REPLAY_BEHIND must be non-zero
+     - ``retire_check_refused``, ``retire_check_refused_large``
+   * - Two CTAs store back to back from every warp: words, halves and bytes to eight lines of
+       the warp's own, four stores to one word, stores across a line and under a divergent
+       mask, and three stores per warp to 32 lines shared by the CTA's warps. After a fence and
+       a barrier, every stored byte is loaded by another warp. REPLAY_WTRACK and REPLAY_BEHIND
+       must be non-zero
+     - ``store_burst`` (Small, 4 warps a CTA), ``store_burst_large`` (8 warps a CTA), both with
+       all channels ready half the time; ``store_burst_slow`` (both builds, AW and W ready at
+       0.3 and 0.6)
+   * - Every resident warp keeps four loads in flight, two of them gathers, one over the
+       neighbour warp's lines, then a second round on fresh and evicted lines, with the read
+       latency swept from 150 to 178 cycles with jitter and one read per line enforced.
+       REPLAY_MSHR and MSHR_FULL must be non-zero and the first gather must be replayed
+     - ``mshr_churn`` (Small, 8 warps), ``mshr_churn_large`` (32 warps, four lanes a line)
+
+The kernels do not check the cycle in which a trap is taken. In the retire trace of their test
+lines, the LSU writes back another instruction within two cycles of the trap for 6 of the 8
+traps of ``retire_check`` and 7 of the 8 of ``retire_check_refused`` on the Small build, and for
+22 and 20 of the 22 on the Large build.
+
+The latencies are held below what the scheduler checker allows. Its assertion
+``a_replay_woken`` fails when a replay entry waits more than 4,096 cycles. It did so at read
+latency 300 in ``mshr_churn`` on both builds (Large then with two lanes a line), with 16 storing
+warps a CTA at write latency 300 in ``store_burst_large``, and at write latency 600 in
+``store_burst_slow`` on the Large build. In the retire trace of ``mshr_churn`` every waiting
+warp progressed, a gather by one line a wake, so an instruction refused behind a 32-line gather
+waited for all of it. The specification gives no bound on that wait.
+
+Each kernel was seen to fail when a copy of the harness's AXI slave flipped one byte of a write
+burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered
+line (``mshr_churn``), and when one of its own expectations (a trap cause, REPLAY_WTRACK or a
+replay count) was changed.
