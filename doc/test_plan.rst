@@ -494,7 +494,10 @@ latency 300 in ``mshr_churn`` on both builds (Large then with two lanes a line),
 warps a CTA at write latency 300 in ``store_burst_large``, and at write latency 600 in
 ``store_burst_slow`` on the Large build. In the retire trace of ``mshr_churn`` every waiting
 warp progressed, a gather by one line a wake, so an instruction refused behind a 32-line gather
-waited for all of it. The specification gives no bound on that wait.
+waited for all of it. The specification gives no bound on that wait. The test list keeps these
+settings as ``mshr_churn_long`` and ``mshr_churn_long_large`` (read latency 300),
+``store_burst_wide_large`` (16 warps a CTA, write latency 300) and ``store_burst_slow_long``
+(Large, write latency 600). They fail at that assertion and are in the known issues.
 
 Each kernel was seen to fail when a copy of the harness's AXI slave flipped one byte of a write
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered

@@ -1,0 +1,2 @@
+#define WARPS 16
+#include "store_burst.S"
