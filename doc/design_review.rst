@@ -657,6 +657,64 @@ not exist yet says so.
        load meets a full table (``a_prt_room_for_load``). Not proved.
      - The assertion in every top-level test, and ``table_drain`` and ``table_drain_large``,
        which do not reach the state of the trace.
+   * - DR-74
+     - A retirement at the check stage is granted its writeback in cycle G and accepted in G+1.
+       If it left the request stage at the grant, a load of another warp staged in G+1 could be
+       accepted by the L1D in that cycle too, and one of the two acceptances would be lost, so
+       the scheduler's count for that warp would never drain.
+     - high
+     - No change in the design, which keeps the retirement in the request stage through G+1
+       and presents no request to the L1D in that cycle. The notes now say so, and that the
+       instruction behind counts the acceptance when its order is checked.
+     - Top-level tests ``retire_check`` and ``retire_check_refused`` and their Large variants,
+       in which load, store and shared accesses fail on every lane next to load writebacks of
+       their own warp and of others, and a store and a load of the same word follow.
+   * - DR-75
+     - A held replay is decided in the cycle its CTA's abort drops the hold. If the drop and the
+       decision both lowered the registered held count, it would wrap, and every fresh load miss
+       would then be refused with nothing to wake it.
+     - high
+     - The decision moves the count only for a hold that is not dropped or relaunched in that
+       cycle, so a hold ending for two reasons is counted once. The LSU checker asserts that the
+       count equals the number of holds in every cycle (``a_held_count``).
+     - The assertion in every top-level test, among them ``abort_wake``, ``abort_replay_drain``
+       and ``mem_order_replay``.
+   * - DR-76
+     - A woken replay hits, takes no unit and gives its wake back. If its held unit left the
+       reserved count in the next cycle, a fresh miss could take it before the next waiter.
+     - medium
+     - No change. The LSU adds the units given back to the held count it sends, so such a unit
+       stays reserved for one more cycle, as the notes give under Held resources.
+     - The LSU checker's ``a_held_count`` and the held-allocation checks of the L1D checker in
+       every top-level test.
+   * - DR-77
+     - A shared store of the same warp waits at the check stage behind a retirement that waits
+       for its writeback grant. If its order were decided when it arrived, it would be refused
+       behind although the retirement is accepted first.
+     - low
+     - No change. The check stage decides a move, and its order, in the cycle the request
+       stage takes it, and it counts an acceptance of that cycle.
+     - No directed test that times the shared access. ``retire_check`` follows each failing
+       instruction with a store and a load of the same word, which must not be lost or
+       reordered.
+   * - DR-78
+     - A waiting retirement holds the request stage for every warp until its writeback grant.
+     - low
+     - Accepted. The LSU's writeback sources take the port round-robin, so the wait is bounded
+       by one writeback of each other source. A retirement costs one cycle more than before.
+     - Not measured apart. The copy, shared-memory and FMA figures of ``make test`` did not
+       change.
+   * - DR-79
+     - The notes did not say which count a load miss moves in the registered L1D counts, nor
+       that the counts must agree with the MSHR states and the queue.
+     - low
+     - The notes now say that a new MSHR lowers the free MSHRs, a queue slot the free slots and
+       a merge neither. The L1D checker asserts in every cycle that both registered counts
+       equal those taken from the MSHR states and the queue (``a_free_count``,
+       ``a_unit_count``).
+     - The assertions in every top-level test and the L1D unit testbench, and the top-level
+       tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
+       and replays.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
