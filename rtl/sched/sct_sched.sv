@@ -434,6 +434,7 @@ module sct_sched
   // WARP STATE UPDATE
   for (genvar l = 0; l < WARPS; l++) begin : g_warp
     logic                           new_here;
+    uop_t                           own_uop;
     logic                           retire_hit    [RETIRE_PORTS];
     logic          [     DEC_W-1:0] dec_total;
     logic          [     DEC_W-1:0] dec_loads;
@@ -447,8 +448,11 @@ module sct_sched
     logic          [           7:0] fcsr_value;
     logic          [           4:0] flags;
 
+    // The warp's state takes its own head entry, which is the entry the pick selects whenever
+    // new_here is set, so only the pick comes late.
     assign new_here  = issue_now && !take_replay && (new_warp == lwarp_id_t'(l));
-    assign new_class = class_of(new_entry.uop.pipe, new_entry.uop.mem.kind);
+    assign own_uop   = ibuf.head[l].uop;
+    assign new_class = class_of(own_uop.pipe, own_uop.mem.kind);
 
     for (genvar k = 0; k < RETIRE_PORTS; k++) begin : g_hit
       assign retire_hit[k] = retire.valid[k] && (retire.warp[k] == lwarp_id_t'(l));
@@ -486,7 +490,7 @@ module sct_sched
       for (int e = SB_ENTRIES - 1; e >= 0; e--) begin
         if (!sb_valid_q[l][e]) sb_alloc = SB_ENTRIES'(1) << e;
       end
-      if (!(new_here && writes_reg(new_entry.uop.rd_we, new_entry.uop.rd))) sb_alloc = '0;
+      if (!(new_here && writes_reg(own_uop.rd_we, own_uop.rd))) sb_alloc = '0;
     end
 
     // fcsr from retirements
@@ -530,16 +534,16 @@ module sct_sched
             INFLIGHT_W'(dec_atomics);
 
         // Dropped instructions are never accepted, so an empty warp also catches up the count.
-        if (new_here && (new_entry.uop.pipe == PIPE_LSU)) issue_seq_q[l] <= issue_seq_q[l] + 1'b1;
+        if (new_here && (own_uop.pipe == PIPE_LSU)) issue_seq_q[l] <= issue_seq_q[l] + 1'b1;
         if (inflight_next == '0) accept_seq_q[l] <= issue_seq_q[l];
         else accept_seq_q[l] <= accept_next[l];
 
-        if (new_here && new_entry.uop.serial) serial_q[l] <= 1'b1;
+        if (new_here && own_uop.serial) serial_q[l] <= 1'b1;
         else if (inflight_next == '0) serial_q[l] <= 1'b0;
 
         if (trap_now && (new_warp == lwarp_id_t'(l))) trapped_q[l] <= 1'b1;
 
-        if (abort_local[l] || (new_here && is_divide(new_entry.uop.pipe, new_entry.uop.func)))
+        if (abort_local[l] || (new_here && is_divide(own_uop.pipe, own_uop.func)))
           div_wait_q[l] <= 1'b0;
         else if (div_held[l]) div_wait_q[l] <= 1'b1;
 
@@ -562,11 +566,11 @@ module sct_sched
 
     always_ff @(posedge clk_i) begin
       for (int e = 0; e < SB_ENTRIES; e++) begin
-        if (sb_alloc[e]) sb_reg_q[l][e] <= new_entry.uop.rd;
+        if (sb_alloc[e]) sb_reg_q[l][e] <= own_uop.rd;
       end
-      if (new_here && (new_entry.uop.pipe == PIPE_LSU)) begin
-        mem_uop_q[issue_seq_q[l][MEM_SLOT_W-1:0]] <= new_entry.uop;
-        mem_pc_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]]  <= new_entry.pc;
+      if (new_here && (own_uop.pipe == PIPE_LSU)) begin
+        mem_uop_q[issue_seq_q[l][MEM_SLOT_W-1:0]] <= own_uop;
+        mem_pc_q[l][issue_seq_q[l][MEM_SLOT_W-1:0]]  <= ibuf.head[l].pc;
       end
     end
   end
