@@ -11,6 +11,7 @@ if/sct_branch_if.sv
 if/sct_cta_if.sv
 if/sct_issue_if.sv
 if/sct_pipe_if.sv
+if/sct_mma_if.sv
 if/sct_lsu_in_if.sv
 if/sct_wb_if.sv
 if/sct_retire_if.sv
