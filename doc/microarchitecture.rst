@@ -462,13 +462,17 @@ Refusal, replay and wake-up
 Held resources
 ~~~~~~~~~~~~~~
 
-A miss-queue slot or MSHR that wakes a waiter is held for that waiter's replay, so a fresh
-request that arrives in between cannot take it and the replay is not refused again for it.
+A miss-queue slot or allocation that wakes a waiter is held for that waiter's replay, so a
+fresh request that arrives in between cannot take it and the replay is not refused again for
+it. An allocation is a free MSHR together with a free fill slot.
 
-- The allocation units of ``WAIT_MSHR`` are the free MSHRs while the miss queue is empty and the
-  free miss-queue slots. Every MSHR that frees gives one unit back, either itself or the queue
-  slot of the head that takes it, and ``wake_count[WAIT_MSHR]`` counts these units. An MSHR
-  that frees in a cycle can be allocated from the next cycle, the one in which it is counted.
+- The allocation units of ``WAIT_MSHR`` are the free miss-queue slots, plus, while the miss
+  queue is empty, the lesser of the free MSHRs and the free fill slots. A free that raises that
+  lesser number gives one unit back, either the allocation itself or the queue slot of the head
+  that takes it, and ``wake_count[WAIT_MSHR]`` counts these units. An MSHR that frees while
+  slots are short gives nothing back, and neither does a slot that frees while MSHRs are short.
+  A unit given back in a cycle can be allocated from the next cycle, the one in which it is
+  counted.
 - In the cycle the L1D reports a count, those units are reserved as a whole. From the next
   cycle every waiter woken by them holds one unit, and the units that woke no one are free. The
   LSU sends the number of held units on ``held_count``, and the L1D counts them and the units
@@ -481,16 +485,16 @@ request that arrives in between cannot take it and the replay is not refused aga
   is dropped, or at launch. It covers one allocation, which is all a one-line instruction
   needs. A later line of the same replay can be refused for ``WAIT_MSHR`` again. So can the
   held request itself when its line waits in the miss queue.
-- A waiter refused for a queued line is woken by MSHR frees like the others. If its replay is
-  refused again, it gives the wake back (see below) and waits again, until the line has its
-  MSHR.
+- A waiter refused for a queued line is woken by the units given back like the others. If its
+  replay is refused again, it gives the wake back (see below) and waits again, until the line
+  has its MSHR.
 - A load is never refused for a full pending-request table. The table has 64 entries, one per
   line tag of the LSU, and an entry keeps its request's tag in use until the answer, so while
   the table is full the LSU has no tag left and holds its next load. The L1D still refuses a
   load miss for a full table, but the checker asserts that no load meets one
   (``a_prt_room_for_load``). A waiter on the table would need a wake from written-back
-  requests, because the table can stay full of filled requests after their last MSHR has
-  freed.
+  requests, because the table can stay full of filled requests after their MSHRs and
+  slots have freed.
 - ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
   count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
@@ -501,14 +505,15 @@ request that arrives in between cannot take it and the replay is not refused aga
   with nothing to wake them.
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
 - The counts on both sides are registers, so the decision compares registered values. The
-  L1D works out its free MSHRs and units for the next cycle both with and without a load miss
-  in the current one, and the miss selects one. A miss that takes a new MSHR lowers the free
-  MSHRs, one that takes a queue slot lowers the free slots, and a merge moves neither.
+  L1D works out its free MSHRs, free fill slots and units for the next cycle both with and
+  without a load miss in the current one, and the miss selects one. A miss that takes a new
+  MSHR lowers the free MSHRs and fill slots, one that takes a queue slot lowers the free queue
+  slots, and a merge moves none of them.
 - The LSU's ``held_count`` equals the number of holds in every cycle. The LSU counts the holds
   that start or end apart from the staged request, and the decision on that request moves the
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
   counted once, as a drop. The checkers assert in every cycle that each of these registered
-  counts equals the count taken from the holds, the MSHR states and the queue.
+  counts equals the count taken from the holds, the MSHR and fill slot states and the queue.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -591,76 +596,116 @@ LSU and L1D (``sct_dmem_if``)
 - Atomics complete one lane at a time in request order. Fences go one at a time through
   ``fence_valid`` and ``fence_ready`` and end with ``fence_done``.
 - A FENCE, or the fence of an acquire atomic, waits for every write and atomic accepted before
-  it, from any warp, and for the MSHRs and queued misses present when it arrived. MSHRs still
-  open when it invalidates are marked stale (see below).
-- Ordering refusals are woken with a count equal to the number of warps whenever an MSHR frees.
-  MSHR refusals are woken per freed MSHR (see Held resources). Bank and port refusals are never
-  raised: the LSU stalls instead while its load table, line tags,
-  atomic slots, fence queue or shared memory are busy, and every one of these drains.
+  it, from any warp, and for the fill slots and queued misses present when it arrived. Every
+  MSHR has a fill slot, so this covers the open MSHRs. Slots still busy when it invalidates are
+  marked stale (see below).
+- A store or atomic to a line with a queued miss or a busy fill slot, installed or not, is
+  refused with ``WAIT_ORDER``. Ordering refusals are woken with a count equal to the number of
+  warps whenever a fill slot frees. MSHR refusals are woken per allocation that becomes
+  possible (see Held resources). Bank and port refusals are never raised: the LSU stalls
+  instead while its load table, line tags, atomic slots, fence queue or shared memory are busy,
+  and every one of these drains.
 - A load miss to a line that is already in the miss queue is refused rather than merged.
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
   launched again.
 - Misalignment wins over the shared range check, and a lane has one cause. Load, store and
   atomic faults are reported once per instruction with every faulting lane, unless the
   instruction has misaligned lanes, which then make up its report.
-- The L1D fill buffer is a 4 x 32 x 256 RAM (four 64 x 256 macros).
+
+Fill slots
+~~~~~~~~~~
+
+An MSHR only tracks a read on the AXI channel. The line itself belongs to a fill slot, taken
+together with the MSHR at allocation, which holds the beats, the answers still owed and the
+install. The MSHR frees in the cycle its last beat is accepted on R, so it can be allocated
+again in the next cycle and send its next AR in the cycle after, while its previous line is
+still being answered from the slot.
+
+- There are 40 fill slots against 32 MSHRs in both builds. An allocation needs a free MSHR and
+  a free slot, so the eight spare slots let the MSHRs run at the R rate while a few lines wait
+  for their answers.
+- The beats are written into four beat banks, one per beat, each with a row per slot. The
+  banks are four 64 x 256 macros with 40 rows used.
+- A slot is answered and installed when the fill engine takes it, one slot at a time. The
+  engine reads the whole row once and keeps it in a line register, which serves the install
+  and every answer of the slot. A bank therefore takes one beat write and one row read per
+  line.
+- When the engine is free at the last beat, it takes that slot in the cycle after the beat.
+  The last beat is then forwarded from the R register and the other three banks are read in
+  that cycle, so the line is ready one cycle after the last beat whatever the next beats
+  write. A slot that completes while the engine is busy waits, and is read later in cycles
+  in which the bank takes no beat.
+- A held answer (the load output full) waits in its slot with the rest of the slot's
+  answers. It never holds an MSHR.
+- A load miss to a line with a busy slot merges into the slot up to the cycle in which the
+  engine installs the line, which is the cycle after the row read. From the next cycle a miss
+  to the line hits, or takes a new MSHR and slot if the line was not installed. A line is therefore in at most one MSHR or open
+  slot that is not stale.
+- An errored line is answered with its error mask and never installed. A stale slot installs
+  nothing and takes no merges.
+- Answers of a slot leave one per cycle. The slot frees once it has read its line and owes no
+  answer, unless a miss merges into it in that cycle.
+- An abort needs nothing of its own. Every accepted load of an aborting warp is answered and
+  retired as usual, so the slots drain like the MSHRs before the CTA's resources are freed.
 
 Stale MSHRs
 ~~~~~~~~~~~
 
-The L1D has 32 MSHRs in both builds, a miss queue of 16 entries and 64 pending requests. It
-takes a fence only while no fence is running, so the next fence starts in the cycle after the
-previous one's invalidation at the earliest.
+The L1D has 32 MSHRs and 40 fill slots in both builds, a miss queue of 16 entries and 64
+pending requests. It takes a fence only while no fence is running, so the next fence starts in
+the cycle after the previous one's invalidation at the earliest.
 
-The invalidation that ends a fence marks stale every MSHR that is busy at the start of its
-cycle. An MSHR allocated in that cycle, by a new miss or by the miss-queue head, stays fresh,
-because its AR leaves in a later cycle and reads the L2 after the fence. A request decided in
-that cycle sees the stale bits as the previous cycle left them, so a load miss may still merge
-into an MSHR that is being marked, and is answered by it. The fencing warp has no request in
-flight, so none of its loads is merged there. A stale MSHR:
+The invalidation that ends a fence marks stale every MSHR and fill slot that is busy at the
+start of its cycle. An MSHR and slot allocated in that cycle, by a new miss or by the
+miss-queue head, stay fresh, because their AR leaves in a later cycle and reads the L2 after
+the fence. A request decided in that cycle sees the stale bits as the previous cycle left them,
+so a load miss may still merge into a slot that is being marked, and is answered by it. The
+fencing warp has no request in flight, so none of its loads is merged there. A stale MSHR still
+sends its AR, behind the same write and atomic holds as before, and frees at its last beat like
+any other. A stale slot:
 
-- still sends its AR, behind the same write and atomic holds as before;
 - answers the requests that merged into it before the invalidation, and frees and wakes
-  waiters as any other MSHR;
+  waiters as any other slot;
 - installs nothing and takes no further merges;
 - keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
   frees;
-- counts among the MSHRs that a later fence waits for.
+- counts among the slots that a later fence waits for.
 
-A load miss to a line that has only a stale MSHR takes a second MSHR, or joins the miss queue
-when every MSHR is busy or the queue is not empty. A line has at most one fresh MSHR or queued
-miss, and at most one stale MSHR besides it, because the fence that could mark the fresh MSHR
-stale starts after the stale one was marked and waits for it to free.
+A load miss to a line that has only a stale slot takes a new MSHR and slot, or joins the miss
+queue when no allocation is free or the queue is not empty. A line has at most one fresh open
+slot or queued miss, and at most one stale slot that lacks data besides it, because the fence
+that could mark the fresh slot stale starts after the stale one was marked and waits for it to
+free. Slots that have read their line may stay busy beside these while they answer.
 
 The two MSHRs of such a line have different ARIDs, and the AXI slave may serve reads of
-different IDs in any order. A fresh MSHR therefore holds its AR while a stale MSHR of its line
-lacks data. An MSHR lacks data from its allocation until its last R beat is written into the
-fill RAM, whatever the response of that beat, so an errored read ends the hold as a good one
-does. Without this hold, a thread whose first load of a word waits on the stale MSHR and whose
-second load hits the fresh MSHR's line could receive another core's newer value first and the
+different IDs in any order. A fresh MSHR therefore holds its AR while a stale slot of its line
+lacks data. A slot lacks data from its allocation until the last R beat of its MSHR is
+accepted, whatever the response of that beat, so an errored read ends the hold as a good one
+does. Without this hold, a thread whose first load of a word waits on the stale slot and whose
+second load hits the fresh slot's line could receive another core's newer value first and the
 older value second.
 
-The hold is taken from the line compare that the allocation already makes, so the MSHR lookup
-gains no search:
+The hold is taken from the slot compare that the allocation already makes, so the lookup gains
+no search:
 
-- A miss that takes an MSHR at once records the index of the stale MSHR of its line that lacks
+- A miss that takes an MSHR at once records the index of the stale slot of its line that lacks
   data. A miss that joins the queue records it in its queue entry.
 - In every cycle, each MSHR and each queue entry that holds a record checks whether the
-  recorded MSHR still lacks data, and drops the record if not. The queue head passes its record
+  recorded slot still lacks data, and drops the record if not. The queue head passes its record
   to its MSHR only if it passes the same check in that cycle. A record written in the cycle of
   the last beat is therefore dropped in the next cycle.
-- An MSHR frees two cycles after it stops lacking data at the earliest, so its index is never
-  allocated again before every record of it has been dropped.
-- The fresh MSHR may present its AR three cycles after the stale MSHR's last beat on the R
+- A slot frees two cycles after its last beat at the earliest, so its index is never allocated
+  again before every record of it has been dropped.
+- The fresh MSHR may present its AR two cycles after the stale MSHR's last beat on the R
   channel at the earliest.
 - A stale MSHR never carries the hold, because the fence that marked it waited for every older
-  stale MSHR to free. A held AR therefore waits only for ARs that are held for writes and
+  stale slot to free. A held AR therefore waits only for ARs that are held for writes and
   atomics. An accepted write or atomic waits for no MSHR and no fence, so no cycle of holds can
   form.
 
 Any MSHR whose holds are clear may present its AR, the lowest index first, and data and
 instruction refills take turns when both wait. A held MSHR is no candidate, so it delays
-neither other MSHRs nor instruction refills. Without a stale MSHR no record is made, so the
+neither other MSHRs nor instruction refills. Without a stale slot no record is made, so the
 hold costs nothing in normal operation.
 
 Every AR hold of a data-cache refill is in this table. An instruction refill has none, and a
@@ -678,9 +723,9 @@ presented AR stays on the channel until taken.
    * - Atomics (``hold_at_q``)
      - allocation, if an unanswered atomic is to the line
      - every atomic accepted before the allocation is answered
-   * - Stale MSHR (``hold_stale_q``)
-     - allocation, if a stale MSHR of the line lacks data
-     - that MSHR no longer lacks data
+   * - Stale slot (``hold_stale_q``)
+     - allocation, if a stale slot of the line lacks data
+     - that slot no longer lacks data
 
 Shared memory (``sct_lsu_smem``)
 --------------------------------
@@ -904,8 +949,9 @@ Both miss the 90% target of the requirements:
   limiting stage.
 - On Large the miss queue holds a miss in 90% of the window, so the MSHRs are the limiting
   stage. The rate reached means each MSHR is allocated again about every 145 cycles, against
-  the 142 that 90% allows, and an MSHR stays free for one cycle between its last beat and the
-  next allocation. The 32 warps keep more loads than the 48 allocation units, so 1,540 misses
+  the 142 that 90% allows. An MSHR was kept after its last beat until the fill engine had
+  answered its line, so its next AR left at least six cycles after the previous last beat. The
+  32 warps keep more loads than the 48 allocation units, so 1,540 misses
   are refused and 590 instructions are refused behind them.
 
 The second kernel is written for the six-entry scoreboard. Each warp keeps six loads in flight
