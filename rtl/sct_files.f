@@ -61,6 +61,7 @@ lsu/sct_lsu_retire.sv
 lsu/sct_lsu_smem.sv
 lsu/sct_lsu.sv
 l1d/sct_l1d_atom.sv
+l1d/sct_l1d_fill.sv
 l1d/sct_l1d_miss.sv
 l1d/sct_l1d_write.sv
 l1d/sct_l1d.sv

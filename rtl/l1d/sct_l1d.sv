@@ -80,7 +80,8 @@ module sct_l1d
   dmem_tag_t                  ans_tag;
   logic       [LINE_BITS-1:0] ans_data;
   logic       [    BEATS-1:0] ans_err;
-  logic                       mshr_freed;
+  logic                       unit_freed;
+  logic                       slot_freed;
   logic                       wt_alloc;
   logic                       wt_full;
   logic                       wt_room;
@@ -127,7 +128,8 @@ module sct_l1d
       .ans_tag_o          (ans_tag),
       .ans_data_o         (ans_data),
       .ans_err_o          (ans_err),
-      .mshr_freed_o       (mshr_freed),
+      .unit_freed_o       (unit_freed),
+      .slot_freed_o       (slot_freed),
       .refill             (refill),
       .axi                (axi)
   );
@@ -441,12 +443,12 @@ module sct_l1d
     if (!rst_ni) begin
       for (int r = 0; r < NUM_WAIT_RES; r++) dmem.wake_count[r] <= '0;
     end else begin
-      // An MSHR that frees gives one allocation back. A replay refused again, for a full
-      // pending-request table say, gives its wake back in the LSU and waits for the next one.
-      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(mshr_freed);
+      // A replay refused again, for a full pending-request table say, gives its wake back in
+      // the LSU and waits for the next one.
+      dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(unit_freed);
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
-      dmem.wake_count[WAIT_ORDER]  <= mshr_freed ? WAKE_W'(NUM_WARPS) : '0;
+      dmem.wake_count[WAIT_ORDER]  <= slot_freed ? WAKE_W'(NUM_WARPS) : '0;
       dmem.wake_count[WAIT_BANK]   <= '0;
       dmem.wake_count[WAIT_PORT]   <= WAKE_W'(aq_freed);
     end

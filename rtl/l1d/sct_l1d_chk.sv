@@ -4,7 +4,8 @@ module sct_l1d_chk
   import sct_pkg::*;
   import sct_mem_pkg::*;
 #(
-    parameter int unsigned MSHRS = NUM_MSHR
+    parameter int unsigned MSHRS = NUM_MSHR,
+    parameter int unsigned SLOTS = NUM_MSHR + 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -64,12 +65,27 @@ module sct_l1d_chk
     input logic                     mq_empty,
     input int unsigned              units_kept,      // the unit count the decision reads
     input int unsigned              free_kept,       // the free MSHR count kept with it
+    input int unsigned              slots_kept,      // the free slot count kept with it
     input int unsigned              alloc_reserved,  // held or just freed for woken replays
     input logic                     mshr_merge,
     input logic [        MSHRS-1:0] mshr_stale,
     input logic [        MSHRS-1:0] hold_stale,
     input logic [       LINE_W-1:0] mshr_line     [MSHRS],
+    input logic [$clog2(SLOTS)-1:0] mshr_slot     [MSHRS],
     input logic                     mq_held,
+
+    // FILL SLOTS
+    input logic [        SLOTS-1:0] slot_busy,
+    input logic [        SLOTS-1:0] slot_stale,
+    input logic [        SLOTS-1:0] slot_closed,
+    input logic [       LINE_W-1:0] slot_line     [SLOTS],
+    input logic                     slot_alloc,
+    input logic [$clog2(SLOTS)-1:0] slot_alloc_idx,
+    input logic                     slot_free,
+    input logic [$clog2(SLOTS)-1:0] slot_free_idx,
+    input logic                     install_valid,
+    input logic [$clog2(SLOTS)-1:0] install_slot,
+    input logic [       LINE_W-1:0] req_line,
 
     // WRITE TRACKER AND ATOMIC QUEUE
     input logic wt_alloc,
@@ -125,17 +141,24 @@ module sct_l1d_chk
   assert property (req_valid && (req_kind == DMEM_LOAD) |-> !prt_full);
 
   // HELD ALLOCATIONS
-  // The units are free MSHRs while the queue is empty and free slots otherwise. The L1D keeps
-  // them in registers, which must agree with the MSHR states and the queue.
+  // The units are the free queue slots, plus the pairs of a free MSHR and a free fill slot
+  // while the queue is empty. The L1D keeps them in registers, which must agree with the MSHR
+  // and slot states and the queue.
   int unsigned mshr_free_count;
+  int unsigned slot_free_count;
   int unsigned alloc_units;
 
   assign mshr_free_count = $countones(~mshr_busy);
-  assign alloc_units = mq_free + (mq_empty ? mshr_free_count : 0);
+  assign slot_free_count = $countones(~slot_busy);
+  assign alloc_units = mq_free + (mq_empty ? ((mshr_free_count < slot_free_count) ?
+      mshr_free_count : slot_free_count) : 0);
 
   a_free_count :
   assert property (free_kept == mshr_free_count)
   else $error("free MSHR count %0d with %0d MSHRs free", free_kept, mshr_free_count);
+  a_slot_count :
+  assert property (slots_kept == slot_free_count)
+  else $error("free slot count %0d with %0d slots free", slots_kept, slot_free_count);
   a_unit_count :
   assert property (units_kept == alloc_units)
   else $error("unit count %0d with %0d units", units_kept, alloc_units);
@@ -144,6 +167,81 @@ module sct_l1d_chk
   a_hold_for_its_replay :
   assert property (fresh_alloc && !req_held |-> alloc_units > alloc_reserved)
   else $error("a fresh miss took an allocation held for a woken replay");
+
+  // FILL SLOTS
+  a_slot_alloc_free :
+  assert property (slot_alloc |-> !slot_busy[slot_alloc_idx]);
+  a_slot_free_busy :
+  assert property (slot_free |-> slot_busy[slot_free_idx]);
+  a_alloc_pair :
+  assert property (mshr_alloc == slot_alloc);
+
+  // Every busy MSHR owns a slot of its own that holds the same line and has not installed.
+  logic mshr_slot_bad;
+  logic shared_slot;
+
+  always_comb begin
+    mshr_slot_bad = 1'b0;
+    shared_slot   = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr_busy[m] && (!slot_busy[mshr_slot[m]] || slot_closed[mshr_slot[m]] ||
+                           (slot_line[mshr_slot[m]] != mshr_line[m]) ||
+                           (slot_stale[mshr_slot[m]] != mshr_stale[m])))
+        mshr_slot_bad = 1'b1;
+      for (int n = m + 1; n < MSHRS; n++) begin
+        if (mshr_busy[m] && mshr_busy[n] && (mshr_slot[m] == mshr_slot[n])) shared_slot = 1'b1;
+      end
+    end
+  end
+
+  a_mshr_owns_slot :
+  assert property (!mshr_slot_bad);
+  a_slot_one_mshr :
+  assert property (!shared_slot);
+
+  // A line is in at most one fresh slot that has not reached its install, so no line is read
+  // twice while a refill can still be merged into, and no two slots install one line.
+  logic two_open;
+
+  always_comb begin
+    two_open = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int t = s + 1; t < SLOTS; t++) begin
+        if (slot_busy[s] && !slot_stale[s] && !slot_closed[s] && slot_busy[t] &&
+            !slot_stale[t] && !slot_closed[t] && (slot_line[s] == slot_line[t]))
+          two_open = 1'b1;
+      end
+    end
+  end
+
+  a_one_open_slot_per_line :
+  assert property (!two_open);
+
+  // A store or atomic is accepted only on a line clear of slots, and a slot whose line took one
+  // since its allocation never installs.
+  logic             write_take;
+  logic [SLOTS-1:0] write_hit;
+  logic [SLOTS-1:0] written_q;
+
+  assign write_take = req_valid && req_ready && !req_refuse && (req_kind != DMEM_LOAD);
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) write_hit[s] = slot_busy[s] && (slot_line[s] == req_line);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      if (write_take) written_q <= written_q | write_hit;
+      if (slot_alloc) written_q[slot_alloc_idx] <= 1'b0;
+    end
+  end
+
+  a_write_clear_of_slots :
+  assert property (write_take |-> write_hit == '0);
+  a_no_install_after_write :
+  assert property (install_valid |-> !written_q[install_slot]);
 
   // TRACKER AND QUEUE
   a_wt_room :
@@ -243,7 +341,7 @@ module sct_l1d_chk
   cover property (&mshr_busy);
   c_miss_queue_full :
   cover property (mq_full);
-  c_merge_live_mshr :
+  c_merge_open_slot :
   cover property (mshr_merge);
   c_wtrack_full :
   cover property (wt_full);
@@ -261,6 +359,23 @@ module sct_l1d_chk
   cover property ((hold_stale & mshr_busy) != '0);
   c_queued_behind_stale :
   cover property (mq_held);
+
+  // An MSHR taken again in the cycle after its last beat, while its previous line still waits
+  // in its slot for answers or the install.
+  logic                     free_seen_q;
+  logic [$clog2(MSHRS)-1:0] free_seen_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) free_seen_q <= 1'b0;
+    else free_seen_q <= mshr_free;
+    free_seen_idx_q <= mshr_free_idx;
+  end
+
+  c_mshr_reuse_while_answering :
+  cover property (free_seen_q && mshr_alloc && (mshr_alloc_idx == free_seen_idx_q) &&
+                  slot_busy[mshr_slot[mshr_alloc_idx]]);
+  c_slots_all_busy :
+  cover property (&slot_busy);
 
 endmodule
 
@@ -304,23 +419,36 @@ bind sct_l1d sct_l1d_chk u_chk (
     .mshr_alloc    (u_miss.alloc),
     .mshr_alloc_idx(u_miss.free_idx),
     .mshr_busy     (u_miss.mshr_busy),
-    .mshr_free     (u_miss.fe_done),
-    .mshr_free_idx (u_miss.fe_mshr_q),
+    .mshr_free     (u_miss.r_free),
+    .mshr_free_idx (u_miss.r_free_idx),
     .miss_take     (miss_take),
     .prt_full      (u_miss.prt_full),
     .mq_full       (32'(u_miss.mq_count_q) == u_miss.MQ_ENTRIES),
     .req_held      (dmem.req_held),
-    .fresh_alloc   (miss_take && !u_miss.new_merge),
+    .fresh_alloc   (miss_take && !u_miss.slot_merge),
     .mq_free       (u_miss.MQ_ENTRIES - 32'(u_miss.mq_count_q)),
     .mq_empty      (u_miss.mq_empty),
     .units_kept    (32'(u_miss.units_q)),
     .free_kept     (32'(u_miss.free_count_q)),
+    .slots_kept    (32'(u_miss.slot_count_q)),
     .alloc_reserved(32'(reserved)),
-    .mshr_merge    (u_miss.new_merge),
+    .mshr_merge    (miss_take && u_miss.slot_merge),
     .mshr_stale    (u_miss.stale_q),
     .hold_stale    (u_miss.hold_stale_q),
     .mshr_line     (u_miss.mline_q),
+    .mshr_slot     (u_miss.slot_q),
     .mq_held       (|(u_miss.mq_valid_q & u_miss.mq_hold_q)),
+    .slot_busy     (u_miss.u_fill.slot_busy),
+    .slot_stale    (u_miss.u_fill.stale_q),
+    .slot_closed   (u_miss.u_fill.closed_q),
+    .slot_line     (u_miss.u_fill.line_q),
+    .slot_alloc    (u_miss.u_fill.alloc_i),
+    .slot_alloc_idx(u_miss.u_fill.free_idx_o),
+    .slot_free     (u_miss.u_fill.freed_o),
+    .slot_free_idx (u_miss.u_fill.fe_slot_q),
+    .install_valid (install_valid),
+    .install_slot  (u_miss.u_fill.fe_slot_q),
+    .req_line      (dmem.req_line),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),
     .aq_alloc      (aq_alloc),

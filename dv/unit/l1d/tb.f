@@ -12,6 +12,7 @@ rtl/common/macros/fakeram7_256x32.sv
 rtl/common/sct_ram_sp.sv
 rtl/l1d/sct_l1d_write.sv
 rtl/l1d/sct_l1d_atom.sv
+rtl/l1d/sct_l1d_fill.sv
 rtl/l1d/sct_l1d_miss.sv
 rtl/l1d/sct_l1d.sv
 rtl/l1d/sct_l1d_chk.sv
