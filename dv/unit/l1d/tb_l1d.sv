@@ -13,6 +13,11 @@ module tb_l1d;
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned TAGS = 64;
   localparam int unsigned ID_SLOTS = 64;
+  localparam int unsigned STREAM_LAT = 40;
+  localparam int unsigned STREAM_FIRST = 48;  // clear of the lines that inject errors
+  localparam int unsigned STREAM_LINES = 160;
+  localparam int unsigned CACHE_SETS = L1D_BYTES / LINE_BYTES / 4;
+  localparam int unsigned WATCH_LINE = 230;
 
   // CLOCK AND RESET
   logic clk;
@@ -233,6 +238,33 @@ module tb_l1d;
   int    write_lat;
   int    atom_lat;
 
+  // DIRECTED PHASES
+  req_t  directed_q[$];
+  bit    fence_req;
+  bit    hold_answers;
+  bit    stream_mode;
+  int    stream_id;  // ID whose burst the slave is sending
+  bit    watch_on;
+  bit    watch_done;
+  int    watch_refused;
+  bit    watch_taken;
+  word_t watch_value;
+  bit    watch_tag[TAGS];  // a load of the watched line accepted after its store
+  int    watch_checked;
+  bit    reload_on;
+  int    reload_hits;
+  int    stream_cycles;
+  int    stream_beats;
+  int    stream_installs[NLINES];
+  int    set_last[CACHE_SETS][2];  // the two lines each set installed last, newest first
+
+  // AR after the last beat of the same ID, while a miss waits and only that MSHR is free
+  int    last_beat_cycle[32];
+  bit    last_beat_new[32];
+  bit    ar_due[32];
+  int    ar_checked;
+  int    gap_count[8];  // rlast to next AR of the ID, 7 and more in the last bin
+
   task automatic drive_request(input req_t r);
     dmem.req_valid <= 1'b1;
     dmem.req_kind  <= r.kind;
@@ -374,6 +406,13 @@ module tb_l1d;
     given_back_q = 0;
     req_active = 1'b0;
     fence_busy = 1'b0;
+    fence_req = 1'b0;
+    directed_q.delete();
+    for (int t = 0; t < TAGS; t++) watch_tag[t] = 1'b0;
+    for (int i = 0; i < 32; i++) begin
+      last_beat_new[i] = 1'b0;
+      ar_due[i] = 1'b0;
+    end
   endtask
 
   // PORTS DURING RESET
@@ -461,12 +500,19 @@ module tb_l1d;
                    ));
             end
           end
+          if (watch_tag[t]) begin
+            if (dmem.ld_data[31:0] != watch_value)
+              fail($sformatf("load after the store read %h, the store wrote %h", dmem.ld_data[31:0],
+                             watch_value));
+            watch_tag[t] = 1'b0;
+            watch_checked++;
+          end
           tag_busy[t] = 1'b0;
           loads_done++;
           if (read_err(idx) != '0) loads_err++;
         end
       end
-      dmem.ld_ready <= ($urandom_range(0, 9) != 0);
+      dmem.ld_ready <= !hold_answers && ($urandom_range(0, 9) != 0);
 
       // STORE COMPLETIONS
       if (dmem.st_valid && dmem.st_ready) begin
@@ -532,8 +578,10 @@ module tb_l1d;
         fence_wr_seq = op_seq;
         fence_at_seq = op_seq;
         for (int i = 0; i < 32; i++) fence_epoch[i] = rd_active[i] ? rd_epoch[i] : -1;
-      end else if (!fence_busy && traffic_on && ($urandom_range(0, 399) == 0)) begin
+      end else if (!fence_busy && (fence_req || (traffic_on && ($urandom_range(0, 399) == 0))))
+      begin
         fence_busy = 1'b1;
+        fence_req = 1'b0;
         dmem.fence_valid <= 1'b1;
       end
 
@@ -542,6 +590,11 @@ module tb_l1d;
         if (req_cur.held) begin
           held_tb--;
           if (dmem.req_refuse || !dmem.req_alloc) given_back++;
+        end
+        if (watch_on && (req_cur.kind == DMEM_STORE) && (req_cur.line == WATCH_LINE)) begin
+          if (dmem.req_refuse) watch_refused++;
+          else if (hold_answers) fail("store accepted while its line still owed held answers");
+          else watch_taken = 1'b1;
         end
         if (dmem.req_refuse) begin
           refusals[dmem.req_res]++;
@@ -565,6 +618,8 @@ module tb_l1d;
           case (req_cur.kind)
             DMEM_LOAD: begin
               tag_line[req_cur.tag] = req_cur.line;
+              watch_tag[req_cur.tag] = watch_taken && (req_cur.line == WATCH_LINE);
+              if (reload_on && u_dut.hit) reload_hits++;
               for (int k = 0; k < WORDS; k++)
               tag_floor[req_cur.tag][k] = floor_of(req_cur.line * WORDS + k);
             end
@@ -617,11 +672,13 @@ module tb_l1d;
         dmem.req_valid <= 1'b0;
       end
 
-      if (!req_active && ($urandom_range(0, 3) != 0)) begin
+      if (!req_active && (stream_mode || ($urandom_range(0, 3) != 0))) begin
         req_t r;
         bit   have;
+        bit   directed;
 
         have = 1'b0;
+        directed = 1'b0;
         if ((retry_q.size() != 0) && (retry_time_q[0] <= cycle)) begin
           r = retry_q.pop_front();
           void'(retry_time_q.pop_front());
@@ -629,6 +686,10 @@ module tb_l1d;
         end else if (traffic_on) begin
           r = new_request();
           have = 1'b1;
+        end else if (directed_q.size() != 0) begin
+          r = directed_q.pop_front();
+          have = 1'b1;
+          directed = 1'b1;
         end
         if (have && (r.kind == DMEM_LOAD)) begin
           int t;
@@ -636,6 +697,7 @@ module tb_l1d;
           t = free_tag();
           if (t < 0) begin
             have = 1'b0;
+            if (directed) directed_q.push_front(r);
             if (r.held) begin
               retry_q.push_front(r);
               retry_time_q.push_front(cycle);
@@ -709,11 +771,54 @@ module tb_l1d;
           epoch++;
           rd_line[id] = idx;
           rd_beat[id] = 0;
-          rd_time[id] = cycle + $urandom_range(1, read_lat);
+          rd_time[id] = stream_mode ? cycle + STREAM_LAT : cycle + $urandom_range(1, read_lat);
+          if (stream_mode && (id < 32) && last_beat_new[id]) begin
+            gap_count[(cycle - last_beat_cycle[id] < 7) ? cycle - last_beat_cycle[id] : 7]++;
+            last_beat_new[id] = 1'b0;
+          end
+          if ((id < 32) && ar_due[id]) begin
+            ar_due[id] = 1'b0;
+            ar_checked++;
+          end
           for (int k = 0; k < WORDS; k++) rd_snap[id][k] = mem_now(idx * WORDS + k);
         end
       end
-      axi.ar_ready <= ($urandom_range(0, 3) != 0);
+      axi.ar_ready <= stream_mode || ($urandom_range(0, 3) != 0);
+
+      if (stream_mode && watch_done) begin
+        stream_cycles++;
+        if (axi.r_valid && axi.r_ready) stream_beats++;
+      end
+      if (stream_mode && u_dut.install_valid) begin
+        int idx;
+        int set;
+
+        idx = int'(u_dut.install_line - line_of(0));
+        set = idx % CACHE_SETS;
+        stream_installs[idx]++;
+        set_last[set][1] = set_last[set][0];
+        set_last[set][0] = idx;
+      end
+
+      // MSHR REUSE AT THE R RATE
+      // In the cycle after a last beat, with misses queued and every other MSHR busy, the queue
+      // head must take that MSHR and its AR must leave in the next cycle.
+      if (stream_mode) begin
+        for (int i = 0; i < 32; i++) begin
+          if (last_beat_new[i] && (last_beat_cycle[i] == cycle - 1) && !u_dut.u_miss.mq_empty &&
+              (u_dut.u_miss.free_count_q == 1) && (u_dut.u_miss.slot_count_q != 0))
+            ar_due[i] = 1'b1;
+          if (ar_due[i] && (cycle - last_beat_cycle[i] > 2)) begin
+            fail($sformatf("ARID %0d waited %0d cycles after its last beat with a miss queued", i,
+                           cycle - last_beat_cycle[i]));
+            ar_due[i] = 1'b0;
+          end
+        end
+      end
+      if (axi.r_valid && axi.r_ready && axi.r_last && (axi.r_id < 32)) begin
+        last_beat_cycle[axi.r_id] = cycle;
+        last_beat_new[axi.r_id]   = stream_mode;
+      end
 
       // AXI READ DATA, interleaved across IDs
       if (!axi.r_valid || axi.r_ready) begin
@@ -723,7 +828,16 @@ module tb_l1d;
         if (axi.r_valid && axi.r_last) rd_active[int'(axi.r_id)] = 1'b0;
         foreach (rd_active[i])
         if (rd_active[i] && (rd_time[i] <= cycle) && (rd_beat[i] < 4)) cand.push_back(i);
-        if ((cand.size() != 0) && ($urandom_range(0, 4) != 0)) begin
+        // The stream slave sends whole bursts back to back, oldest address first.
+        if (stream_mode && (cand.size() != 0)) begin
+          if (!(rd_active[stream_id] && (rd_beat[stream_id] > 0) && (rd_beat[stream_id] < 4))) begin
+            stream_id = cand[0];
+            foreach (cand[k]) if (rd_time[cand[k]] < rd_time[stream_id]) stream_id = cand[k];
+          end
+          cand.delete();
+          cand.push_back(stream_id);
+        end
+        if ((cand.size() != 0) && (stream_mode || ($urandom_range(0, 4) != 0))) begin
           int id;
 
           id = cand[$urandom_range(0, cand.size()-1)];
@@ -737,7 +851,9 @@ module tb_l1d;
           ) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
           axi.r_last <= (rd_beat[id] == 3);
           rd_beat[id]++;
-          if ($urandom_range(0, 3) == 0) rd_time[id] = cycle + $urandom_range(1, 8);
+          if (!stream_mode && ($urandom_range(0, 3) == 0)) begin
+            rd_time[id] = cycle + $urandom_range(1, 8);
+          end
         end else begin
           axi.r_valid <= 1'b0;
         end
@@ -960,6 +1076,18 @@ module tb_l1d;
     write_lat = 30;
     atom_lat = 20;
     traffic_on = 1'b0;
+    hold_answers = 1'b0;
+    stream_mode = 1'b0;
+    stream_id = 0;
+    watch_on = 1'b0;
+    watch_done = 1'b0;
+    watch_refused = 0;
+    watch_taken = 1'b0;
+    watch_checked = 0;
+    reload_on = 1'b0;
+    reload_hits = 0;
+    ar_checked = 0;
+    for (int k = 0; k < 8; k++) gap_count[k] = 0;
     for (int w = 0; w < NWORDS; w++) vers[w].push_back($urandom);
     model_reset();
     do_reset(4);
@@ -971,27 +1099,82 @@ module tb_l1d;
     repeat (RANDOM_CYCLES - RESET_CYCLE) @(posedge clk);
 
     traffic_on = 1'b0;
+    drain("random traffic");
+
+    // STORE AGAINST A SLOT THAT OWES ANSWERS
+    // Five loads merge into one refill of the watched line while the answers are held. The
+    // output queue takes three, so the slot installs the line and still owes two. The store to
+    // the line must be refused until the slot frees, and a load after it must read the store.
+    fence_and_wait();
+    stream_mode = 1'b1;
+    hold_answers = 1'b1;
+    for (int k = 0; k < 5; k++) directed_q.push_back(load_of(WATCH_LINE));
     begin
       int waited;
 
       waited = 0;
-      while ((waited < DRAIN_LIMIT) && (req_active || (retry_q.size() != 0) || fence_busy ||
-             (st_axi.size() != 0) || (st_done.size() != 0) || (at_port.size() != 0) ||
-             (at_expect.size() != 0) || (port_q.size() != 0) || refill.req_valid ||
-             tags_busy() || refills_busy())) begin
+      while (!(u_dut.install_valid && (u_dut.install_line == line_of(WATCH_LINE))) &&
+             (waited < 2000)) begin
         @(posedge clk);
         waited++;
       end
-      if (waited >= DRAIN_LIMIT) begin
-        $display("outstanding: req %0d retry %0d fence %0d st_axi %0d st_done %0d at_port %0d",
-                 req_active, retry_q.size(), fence_busy, st_axi.size(), st_done.size(),
-                 at_port.size());
-        $display("  at_expect %0d port %0d refill %0d tags %0d refills %0d kind %0d line %0d",
-                 at_expect.size(), port_q.size(), refill.req_valid, tags_busy(), refills_busy(),
-                 req_cur.kind, req_cur.line);
-        fail("requests still outstanding after the drain");
-      end
+      if (waited >= 2000) fail("the watched line was never installed");
     end
+    watch_on = 1'b1;
+    watch_value = 32'h5A5A_0000 | 32'($urandom_range(0, 65535));
+    directed_q.push_back(store_of(WATCH_LINE, watch_value));
+    repeat (300) @(posedge clk);
+    if (watch_refused == 0) fail("the store never met the slot that owed answers");
+    hold_answers = 1'b0;
+    stream_mode = 1'b0;
+    drain("store against a slot");
+    if (!watch_taken) fail("the store was never accepted");
+    directed_q.push_back(load_of(WATCH_LINE));
+    drain("load after the store");
+    if (watch_checked != 1) fail("the load after the store was not checked");
+    $display("store against a slot owing answers: refused %0d times, load after it checked",
+             watch_refused);
+    watch_on = 1'b0;
+    watch_done = 1'b1;
+
+    // FILLS AT THE FULL R RATE WITH ANSWERS HELD
+    // Loads to distinct lines keep the miss queue full while the slave sends whole bursts back
+    // to back. Answers are held off in stretches, one of them long enough to use up the spare
+    // slots. The last lines are loaded again and must hit.
+    fence_and_wait();
+    for (int l = 0; l < NLINES; l++) stream_installs[l] = 0;
+    stream_mode = 1'b1;
+    for (int k = 0; k < STREAM_LINES; k++) directed_q.push_back(load_of(STREAM_FIRST + k));
+    for (int phase = 0; (phase < 40) && (directed_q.size() != 0 || tags_busy()); phase++) begin
+      hold_answers = 1'b1;
+      repeat ((phase == 6) ? 400 : 28) @(posedge clk);
+      hold_answers = 1'b0;
+      repeat (36) @(posedge clk);
+    end
+    drain("stream");
+    $display("stream: %0d R beats in %0d cycles", stream_beats, stream_cycles);
+    stream_mode = 1'b0;
+    for (int l = 0; l < NLINES; l++) begin
+      bit streamed;
+
+      streamed = (l >= STREAM_FIRST) && (l < STREAM_FIRST + STREAM_LINES);
+      if (stream_installs[l] != (streamed ? 1 : 0))
+        fail($sformatf("streamed line %0d installed %0d times", l, stream_installs[l]));
+    end
+    reload_on = 1'b1;
+    for (int set = 0; set < CACHE_SETS; set++) begin
+      for (int k = 0; k < 2; k++) directed_q.push_back(load_of(set_last[set][k]));
+    end
+    drain("reload");
+    reload_on = 1'b0;
+    $display("stream: %0d ARs checked against their last beat, %0d of %0d reloaded lines hit",
+             ar_checked, reload_hits, 2 * CACHE_SETS);
+    $display("stream: rlast to next AR of the ID, after 0 to 3 cycles: %0d %0d %0d %0d",
+             gap_count[0], gap_count[1], gap_count[2], gap_count[3]);
+    $display("stream: after 4 to 6 cycles: %0d %0d %0d, after 7 or more: %0d", gap_count[4],
+             gap_count[5], gap_count[6], gap_count[7]);
+    if (ar_checked < 50) fail("too few MSHR reuses checked in the stream");
+    if (reload_hits != 2 * CACHE_SETS) fail("a line installed last in its set does not hit");
 
     $display("loads %0d (%0d with error beats), stores %0d, atomics %0d, refills %0d, fences %0d",
              loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
@@ -1006,6 +1189,75 @@ module tb_l1d;
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  task automatic drain(input string phase);
+    int waited;
+
+    waited = 0;
+    while ((waited < DRAIN_LIMIT) && (req_active || (retry_q.size() != 0) || fence_busy ||
+           (directed_q.size() != 0) || (mshr_wait_q.size() != 0) || (st_axi.size() != 0) ||
+           (st_done.size() != 0) || (at_port.size() != 0) || (at_expect.size() != 0) ||
+           (port_q.size() != 0) || refill.req_valid || tags_busy() || refills_busy())) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_LIMIT) begin
+      $display("outstanding: req %0d retry %0d fence %0d st_axi %0d st_done %0d at_port %0d",
+               req_active, retry_q.size(), fence_busy, st_axi.size(), st_done.size(),
+               at_port.size());
+      $display("  at_expect %0d port %0d refill %0d tags %0d refills %0d kind %0d line %0d",
+               at_expect.size(), port_q.size(), refill.req_valid, tags_busy(), refills_busy(),
+               req_cur.kind, req_cur.line);
+      fail($sformatf("requests still outstanding after the drain of %s", phase));
+    end
+  endtask
+
+  task automatic fence_and_wait();
+    int done_before;
+
+    done_before = fences_done;
+    fence_req = 1'b1;
+    while (fences_done == done_before) @(posedge clk);
+  endtask
+
+  function automatic line_addr_t line_of(input int idx);
+    return line_addr_t'((BASE + idx * LINE_BYTES) >> LINE_OFF_W);
+  endfunction
+
+  function automatic req_t blank_request(input int idx);
+    req_t r;
+
+    r.kind = DMEM_LOAD;
+    r.line = idx;
+    r.tag = '0;
+    r.wdata = '0;
+    r.wstrb = '0;
+    r.lanes = 32'h1;
+    r.warp = '0;
+    r.last = 1'b1;
+    r.gen = '0;
+    r.pc = 32'h100;
+    r.amo = AMO_ADD;
+    r.word = '0;
+    r.lane = '0;
+    r.adata = '0;
+    r.held = 1'b0;
+    return r;
+  endfunction
+
+  function automatic req_t load_of(input int idx);
+    return blank_request(idx);
+  endfunction
+
+  function automatic req_t store_of(input int idx, input word_t value);
+    req_t r;
+
+    r = blank_request(idx);
+    r.kind = DMEM_STORE;
+    r.wdata[31:0] = value;
+    r.wstrb[3:0] = 4'hF;
+    return r;
+  endfunction
 
   function automatic bit tags_busy();
     foreach (tag_busy[t]) if (tag_busy[t]) return 1'b1;
