@@ -615,38 +615,56 @@ LSU and L1D (``sct_dmem_if``)
 Fill slots
 ~~~~~~~~~~
 
-An MSHR only tracks a read on the AXI channel. The line itself belongs to a fill slot, taken
-together with the MSHR at allocation, which holds the beats, the answers still owed and the
-install. The MSHR frees in the cycle its last beat is accepted on R, so it can be allocated
-again in the next cycle and send its next AR in the cycle after, while its previous line is
-still being answered from the slot.
+An MSHR only tracks a read on the AXI channel. The line itself belongs to a fill slot
+(``sct_l1d_fill``), taken together with the MSHR at allocation, which holds the beats, the
+answers still owed and the install. The MSHR frees in the cycle its last beat is accepted on R,
+so it can be allocated again in the next cycle and send its next AR in the cycle after, while
+its previous line is still being answered from the slot.
 
 - There are 40 fill slots against 32 MSHRs in both builds. An allocation needs a free MSHR and
   a free slot, so the eight spare slots let the MSHRs run at the R rate while a few lines wait
   for their answers.
-- The beats are written into four beat banks, one per beat, each with a row per slot. The
-  banks are four 64 x 256 macros with 40 rows used.
-- A slot is answered and installed when the fill engine takes it, one slot at a time. The
-  engine reads the whole row once and keeps it in a line register, which serves the install
-  and every answer of the slot. A bank therefore takes one beat write and one row read per
-  line.
-- When the engine is free at the last beat, it takes that slot in the cycle after the beat.
-  The last beat is then forwarded from the R register and the other three banks are read in
-  that cycle, so the line is ready one cycle after the last beat whatever the next beats
-  write. A slot that completes while the engine is busy waits, and is read later in cycles
-  in which the bank takes no beat.
-- A held answer (the load output full) waits in its slot with the rest of the slot's
-  answers. It never holds an MSHR.
-- A load miss to a line with a busy slot merges into the slot up to the cycle in which the
-  engine installs the line, which is the cycle after the row read. From the next cycle a miss
-  to the line hits, or takes a new MSHR and slot if the line was not installed. A line is therefore in at most one MSHR or open
+- Each pending request names its slot, not its MSHR. A queued miss is given the slot when the
+  queue head is allocated.
+- The beats are written into four beat banks, one per beat, each with a row per slot. Each bank
+  is a 64 x 256 macro with 40 rows used. R beats are registered once before they are written.
+- The fill engine takes one complete slot at a time. It reads the row once into a line
+  register, which serves the install and every answer of the slot, so a bank takes one beat
+  write and one row read per line.
+- When the engine is free as a last beat leaves the R register, it takes that slot in that
+  cycle. The last beat is forwarded from the R register and the other three banks are read at
+  once, so the line is in the line register two cycles after the last beat was accepted. A
+  slot that completes while the engine is busy waits. The engine takes waiting slots lowest
+  index first and reads each bank in a cycle in which the bank takes no beat.
+- The line installs in the first cycle the engine holds it, unless a beat was errored or the
+  slot is stale. Answers leave one per cycle from that cycle on. A held answer (the load
+  output full) waits in its slot with the rest of the slot's answers and holds no MSHR.
+- A load miss to a line with a busy slot merges into the slot up to its install cycle, even
+  when the line is not installed. From the next cycle a miss to the line hits, or takes a new
+  MSHR and slot if the line was not installed. A line is therefore in at most one MSHR or open
   slot that is not stale.
-- An errored line is answered with its error mask and never installed. A stale slot installs
-  nothing and takes no merges.
-- Answers of a slot leave one per cycle. The slot frees once it has read its line and owes no
-  answer, unless a miss merges into it in that cycle.
+- The slot frees once its answers are out, unless a miss merges into it in that cycle.
 - An abort needs nothing of its own. Every accepted load of an aborting warp is answered and
   retired as usual, so the slots drain like the MSHRs before the CTA's resources are freed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot state
+     - Entered when
+     - Left when
+   * - ``SLOT_FILL``
+     - allocation with an MSHR
+     - the last beat leaves the R register
+   * - ``SLOT_FULL``
+     - the last beat, with the engine busy
+     - the engine takes the slot
+   * - ``SLOT_TAKEN``
+     - the engine takes the slot
+     - every answer is out
+   * - ``SLOT_FREE``
+     - reset, or every answer is out
+     - allocation
 
 Stale MSHRs
 ~~~~~~~~~~~
@@ -673,29 +691,30 @@ any other. A stale slot:
 
 A load miss to a line that has only a stale slot takes a new MSHR and slot, or joins the miss
 queue when no allocation is free or the queue is not empty. A line has at most one fresh open
-slot or queued miss, and at most one stale slot that lacks data besides it, because the fence
-that could mark the fresh slot stale starts after the stale one was marked and waits for it to
-free. Slots that have read their line may stay busy beside these while they answer.
+slot or queued miss, and at most one stale MSHR besides it, because the fence that could mark
+the fresh MSHR stale starts after the stale one was marked and waits for its slot to free.
+Slots that have read their line may stay busy beside these while they answer.
 
 The two MSHRs of such a line have different ARIDs, and the AXI slave may serve reads of
-different IDs in any order. A fresh MSHR therefore holds its AR while a stale slot of its line
-lacks data. A slot lacks data from its allocation until the last R beat of its MSHR is
-accepted, whatever the response of that beat, so an errored read ends the hold as a good one
-does. Without this hold, a thread whose first load of a word waits on the stale slot and whose
-second load hits the fresh slot's line could receive another core's newer value first and the
-older value second.
+different IDs in any order. A fresh MSHR therefore holds its AR while a stale MSHR of its line
+lacks data. An MSHR lacks data from its allocation until its last R beat is accepted, whatever
+the response of that beat, so an errored read ends the hold as a good one does. The MSHR frees
+in that cycle, so a busy stale MSHR is one that lacks data. Without this hold, a thread whose
+first load of a word waits on the stale MSHR's line and whose second load hits the fresh
+MSHR's line could receive another core's newer value first and the older value second.
 
-The hold is taken from the slot compare that the allocation already makes, so the lookup gains
-no search:
+The hold is taken from the MSHR line compare that the allocation already makes, so the lookup
+gains no search:
 
-- A miss that takes an MSHR at once records the index of the stale slot of its line that lacks
+- A miss that takes an MSHR at once records the index of the stale MSHR of its line that lacks
   data. A miss that joins the queue records it in its queue entry.
 - In every cycle, each MSHR and each queue entry that holds a record checks whether the
-  recorded slot still lacks data, and drops the record if not. The queue head passes its record
-  to its MSHR only if it passes the same check in that cycle. A record written in the cycle of
-  the last beat is therefore dropped in the next cycle.
-- A slot frees two cycles after its last beat at the earliest, so its index is never allocated
-  again before every record of it has been dropped.
+  recorded MSHR is still busy and stale, and drops the record if not. The queue head passes its
+  record to its MSHR only if it passes the same check in that cycle.
+- The recorded MSHR is seen free in the cycle after its last beat, so every record of it is
+  dropped in that cycle, and none is written in it because the lookup no longer finds the
+  MSHR. If the index is allocated again in that cycle, the new MSHR is fresh and cannot be
+  marked stale before the cycle after, so no record ever points to the new line.
 - The fresh MSHR may present its AR two cycles after the stale MSHR's last beat on the R
   channel at the earliest.
 - A stale MSHR never carries the hold, because the fence that marked it waited for every older
@@ -705,7 +724,7 @@ no search:
 
 Any MSHR whose holds are clear may present its AR, the lowest index first, and data and
 instruction refills take turns when both wait. A held MSHR is no candidate, so it delays
-neither other MSHRs nor instruction refills. Without a stale slot no record is made, so the
+neither other MSHRs nor instruction refills. Without a stale MSHR no record is made, so the
 hold costs nothing in normal operation.
 
 Every AR hold of a data-cache refill is in this table. An instruction refill has none, and a
@@ -723,9 +742,9 @@ presented AR stays on the channel until taken.
    * - Atomics (``hold_at_q``)
      - allocation, if an unanswered atomic is to the line
      - every atomic accepted before the allocation is answered
-   * - Stale slot (``hold_stale_q``)
-     - allocation, if a stale slot of the line lacks data
-     - that slot no longer lacks data
+   * - Stale MSHR (``hold_stale_q``)
+     - allocation, if a stale MSHR of the line lacks data
+     - that MSHR is free
 
 Shared memory (``sct_lsu_smem``)
 --------------------------------
