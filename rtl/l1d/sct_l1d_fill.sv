@@ -228,20 +228,22 @@ module sct_l1d_fill
     end
   end
 
+  // Slot indices never pass SLOTS - 1, but the table is not a power of two deep, so the reads
+  // are guarded to keep synthesis from choosing a value for the rows that do not exist.
   assign ans_valid_o = (fe_state_q == FE_ANSWER) && (|ans_match);
   assign ans_tag_o = prt_tag_q[ans_idx];
   assign ans_data_o = fill_line;
-  assign ans_err_o = err_q[fe_slot_q];
+  assign ans_err_o = (fe_slot_q < slot_idx_t'(SLOTS)) ? err_q[fe_slot_q] : '0;
   assign ans_fire = ans_valid_o && ans_ready_i;
 
   assign install_valid_o = (fe_state_q == FE_ANSWER) && fe_first_q && fe_install_q;
-  assign install_line_o = line_q[fe_slot_q];
+  assign install_line_o = (fe_slot_q < slot_idx_t'(SLOTS)) ? line_q[fe_slot_q] : '0;
   assign install_data_o = fill_line;
 
   // A slot frees once nothing is left to answer and no request merges into it this cycle.
   assign fe_answered = (fe_state_q == FE_ANSWER) && !(|(ans_match &
       ~(PRT_ENTRIES'(ans_fire) << ans_idx)));
-  assign fe_merge = (|slot_merge) && (merge_idx == fe_slot_q);
+  assign fe_merge = (fe_slot_q < slot_idx_t'(SLOTS)) ? slot_merge[fe_slot_q] : 1'b0;
   assign fe_done = fe_answered && !(miss_i && fe_merge);
   assign freed_o = fe_done;
   assign answered_o = fe_answered;
@@ -251,10 +253,11 @@ module sct_l1d_fill
   // after this cycle. An invalidation in the install cycle itself removes the line again.
   always_comb begin
     if (fe_fast) begin
-      install_ok = ((err_q[beat_slot_i] | (BEATS'(beat_err_i) << (BEATS - 1))) == '0) &&
-          !stale_q[beat_slot_i] && !fence_stale_i;
+      install_ok = !beat_err_i && !fence_stale_i && ((beat_slot_i < slot_idx_t'(SLOTS)) ?
+          ((err_q[beat_slot_i] == '0) && !stale_q[beat_slot_i]) : 1'b0);
     end else begin
-      install_ok = (err_q[fe_slot_q] == '0) && !stale_q[fe_slot_q] && !fence_stale_i;
+      install_ok = !fence_stale_i && ((fe_slot_q < slot_idx_t'(SLOTS)) ?
+          ((err_q[fe_slot_q] == '0) && !stale_q[fe_slot_q]) : 1'b0);
     end
   end
 
