@@ -156,6 +156,8 @@ module sct_l1d_fill
   logic      [      BEATS-1:0] fe_forward;
   logic      [      BEATS-1:0] fe_need_next;
   logic      [PRT_ENTRIES-1:0] ans_match;
+  logic                        ans_seen;
+  logic      [PRT_ENTRIES-1:0] ans_below;  // a lower entry also matches
   prt_idx_t                    ans_idx;
   logic                        ans_fire;
   logic                        fe_answered;
@@ -226,6 +228,11 @@ module sct_l1d_fill
     for (int e = PRT_ENTRIES - 1; e >= 0; e--) begin
       if (ans_match[e]) ans_idx = prt_idx_t'(e);
     end
+    ans_seen = 1'b0;
+    for (int e = 0; e < PRT_ENTRIES; e++) begin
+      ans_below[e] = ans_seen;
+      ans_seen = ans_seen || ans_match[e];
+    end
   end
 
   // Slot indices never pass SLOTS - 1, but the table is not a power of two deep, so the reads
@@ -241,8 +248,10 @@ module sct_l1d_fill
   assign install_data_o = fill_line;
 
   // A slot frees once nothing is left to answer and no request merges into it this cycle.
-  assign fe_answered = (fe_state_q == FE_ANSWER) && !(|(ans_match &
-      ~(PRT_ENTRIES'(ans_fire) << ans_idx)));
+  // The last answer is told apart by a second match rather than by the answered index, which
+  // keeps the picked entry off the path into the next slot choice.
+  assign fe_answered = (fe_state_q == FE_ANSWER) && (!(|ans_match) ||
+      (ans_ready_i && !(|(ans_match & ans_below))));
   assign fe_merge = (fe_slot_q < slot_idx_t'(SLOTS)) ? slot_merge[fe_slot_q] : 1'b0;
   assign fe_done = fe_answered && !(miss_i && fe_merge);
   assign freed_o = fe_done;
