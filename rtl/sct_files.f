@@ -59,6 +59,7 @@ lsu/sct_lsu_atom.sv
 lsu/sct_lsu_load.sv
 lsu/sct_lsu_retire.sv
 lsu/sct_lsu_smem.sv
+lsu/sct_lsu_order.sv
 lsu/sct_lsu.sv
 l1d/sct_l1d_atom.sv
 l1d/sct_l1d_miss.sv

@@ -171,8 +171,6 @@ module sct_lsu
   lsu_trap_t        c_trap;
   logic             local_ok;
   logic             q_accept_final;
-  mem_seq_t         next_q           [NUM_WARPS];  // oldest unaccepted number per warp
-  mem_seq_t         c_next;
 
   // The warp's store error mask takes a store's misaligned lanes only once the warp's older
   // bursts have their responses, because it follows the responses of one store at a time. A
@@ -371,18 +369,8 @@ module sct_lsu
   logic                        q_behind;
   logic                        q_take;
 
-  // ORDER AT THE LOCAL STEPS
-  // A local step is an acceptance, so it is taken only by the warp's oldest instruction. The
-  // acceptance of this cycle counts, so an instruction right behind another loses no cycle.
-  assign c_next = next_q[c_inst_q.warp] +
-      mem_seq_t'(q_accept_final && (q_inst_q.warp == c_inst_q.warp));
-  assign local_ok = (c_inst_q.seq == c_next);
-
-  // ORDER AT THE L1D
-  // Only the warp's oldest unaccepted instruction reaches the L1D. A later one is refused here,
-  // because an older refusal is known only once the L1D has decided it.
+  // REQUEST OUTCOME
   assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
-  assign q_order_ok = (q_inst_q.seq == next_q[q_inst_q.warp]);
   assign q_line_go = q_line_req && q_order_ok;
   assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
   assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
@@ -479,245 +467,30 @@ module sct_lsu
 
   assign refuse_res = q_behind ? WAIT_BEHIND : dmem.req_res;
 
-  // WAKE-UP
-  // Only the oldest instruction of a warp waits on an L1D resource, so there is one waiter per
-  // warp. Each cycle the oldest waiters on a resource are woken, as many as the L1D freed
-  // entries of it and the woken replays gave back, and a refusal of this cycle takes part as
-  // the youngest waiter. A waiter dropped in this cycle takes no wake.
-  localparam int unsigned RANK_W = $clog2(NUM_WARPS + 1);
+  // ORDER, WAKE-UPS AND HELD ALLOCATIONS
+  logic [NUM_WARPS-1:0] wake_q;
 
-  logic                                  res_ref;
-  logic       [NUM_WARPS-1:0]            wait_q;
-  logic       [NUM_WARPS-1:0]            waiting;
-  logic       [   WAKE_W-1:0]            freed        [NUM_WAIT_RES];
-  logic       [   WAKE_W-1:0]            returned_q   [NUM_WAIT_RES];
-  wait_res_e                             wait_res_q   [NUM_WARPS];
-  logic       [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
-  logic       [NUM_WARPS-1:0]            woken;
-  logic                                  arrive_woken;
-  logic       [NUM_WAIT_RES-1:0]         arrive_woken_of;  // a refusal for each resource
-  logic       [NUM_WARPS-1:0]            wake_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign res_ref = q_ref && !q_behind;
-
-  sct_sched_age #(
-      .SLOTS(NUM_WARPS)
-  ) u_wait_age (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .young_valid_i(res_ref),
-      .young_slot_i (q_inst_q.warp),
-      .request_i    ('0),
-      .grant_o      (wait_grant),
-      .older_o      (wait_older)
+  sct_lsu_order u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_valid_i(warp_ctl.init_valid),
+      .init_warp_i (warp_ctl.init_warp),
+      .drop_entry_i(drop_entry),
+      .drop_warp_i (drop_warp),
+      .local_warp_i(c_inst_q.warp),
+      .local_seq_i (c_inst_q.seq),
+      .local_ok_o  (local_ok),
+      .req_warp_i  (q_inst_q.warp),
+      .req_seq_i   (q_inst_q.seq),
+      .req_kind_i  (q_dkind_q),
+      .req_go_i    (q_line_go),
+      .refuse_i    (q_ref),
+      .behind_i    (q_behind),
+      .accept_i    (q_accept_final),
+      .order_ok_o  (q_order_ok),
+      .wake_o      (wake_q),
+      .dmem        (dmem)
   );
-
-  function automatic logic [WAKE_W-1:0] freed_of(input wait_res_e res,
-                                                 input logic [WAKE_W-1:0] count[NUM_WAIT_RES]);
-    return (32'(res) < NUM_WAIT_RES) ? count[res] : '0;
-  endfunction
-
-  assign waiting = wait_q & ~drop_warp;
-
-  always_comb begin
-    for (int r = 0; r < NUM_WAIT_RES; r++) freed[r] = dmem.wake_count[r] + returned_q[r];
-  end
-
-  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wait
-    logic [RANK_W-1:0] rank;
-
-    always_comb begin
-      rank = '0;
-      for (int v = 0; v < NUM_WARPS; v++) begin
-        rank = rank + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_q[w]) && wait_older[w][v]);
-      end
-    end
-
-    assign woken[w] = waiting[w] && (WAKE_W'(rank) < freed_of(wait_res_q[w], freed));
-  end
-
-  // The waiters are counted for every resource ahead of the L1D's decision, which then only
-  // selects the resource of its refusal.
-  always_comb begin
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      logic [RANK_W-1:0] count;
-      count = '0;
-      for (int v = 0; v < NUM_WARPS; v++) begin
-        count = count + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_e'(r)));
-      end
-      arrive_woken_of[r] = WAKE_W'(count) < freed[r];
-    end
-    arrive_woken = 1'b0;
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-      wake_q <= '0;
-    end else begin
-      wait_q <= wait_q & ~woken & ~drop_warp;
-      wake_q <= woken;
-      if (res_ref) begin
-        wait_q[q_inst_q.warp] <= !arrive_woken;
-        wake_q[q_inst_q.warp] <= arrive_woken;
-      end
-      if (warp_ctl.init_valid) begin
-        wait_q[warp_ctl.init_warp] <= 1'b0;
-        wake_q[warp_ctl.init_warp] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (res_ref) wait_res_q[q_inst_q.warp] <= dmem.req_res;
-  end
-
-  // WAKES GIVEN BACK
-  // A woken replay that is dropped, or whose request is decided without taking an entry of the
-  // resource it was woken for, gives its wake back to the next waiter. Without this an abort,
-  // or a refusal for another reason, would leave the other waiters with no free to wake them.
-  logic     [NUM_WARPS-1:0] woke_q;
-  wait_res_e                woke_res_q   [NUM_WARPS];
-  mem_seq_t                 woke_seq_q   [NUM_WARPS];
-  logic     [NUM_WARPS-1:0] woke_set;
-  logic     [NUM_WARPS-1:0] woke_end;
-  logic     [NUM_WARPS-1:0] give_back;
-  logic                     req_took;
-
-  always_comb begin
-    case (woke_res_q[q_inst_q.warp])
-      WAIT_MSHR:   req_took = !dmem.req_refuse && dmem.req_alloc;
-      WAIT_WTRACK: req_took = !dmem.req_refuse && (q_dkind_q == DMEM_STORE);
-      default:     req_took = 1'b1;
-    endcase
-  end
-
-  always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      logic decided;
-      decided = q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
-          (q_inst_q.seq == woke_seq_q[w]);
-      woke_set[w]  = woken[w] && !drop_warp[w];
-      woke_end[w]  = woke_q[w] && (decided || drop_entry[w][mem_slot_of(woke_seq_q[w])]);
-      give_back[w] = woke_end[w] && !(decided && req_took);
-    end
-    if (res_ref && arrive_woken) woke_set[q_inst_q.warp] = 1'b1;
-    if (warp_ctl.init_valid) begin
-      woke_set[warp_ctl.init_warp]  = 1'b0;
-      woke_end[warp_ctl.init_warp]  = woke_q[warp_ctl.init_warp];
-      give_back[warp_ctl.init_warp] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      woke_q <= '0;
-      for (int r = 0; r < NUM_WAIT_RES; r++) returned_q[r] <= '0;
-    end else begin
-      woke_q <= (woke_q & ~woke_end) | woke_set;
-      for (int r = 0; r < NUM_WAIT_RES; r++) begin
-        logic [WAKE_W-1:0] count;
-        count = '0;
-        for (int w = 0; w < NUM_WARPS; w++) begin
-          count = count + WAKE_W'(give_back[w] && (woke_res_q[w] == wait_res_e'(r)));
-        end
-        returned_q[r] <= count;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (woke_set[w]) begin
-        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? dmem.req_res :
-            wait_res_q[w];
-        woke_seq_q[w] <= next_q[w];
-      end
-    end
-  end
-
-  // HELD ALLOCATIONS
-  // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
-  // miss cannot take the entry that woke it. The L1D counts the entries freed in the previous
-  // cycle as held too, because they are handed out only now.
-  logic     [NUM_WARPS-1:0] hold_q;
-  mem_seq_t                 hold_seq_q   [NUM_WARPS];
-  logic     [NUM_WARPS-1:0] hold_wake;    // woken for a freed unit
-  logic     [NUM_WARPS-1:0] hold_drop;    // dropped or launched
-  logic                     hold_arrive;  // a refusal woken in its own cycle
-  logic                     hold_decided;  // the held request is decided
-  logic     [NUM_WARPS-1:0] hold_set;
-  logic     [NUM_WARPS-1:0] hold_end;
-  logic     [ HELD_W-1:0]   held_count_q;
-  logic     [ HELD_W-1:0]   held_base;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp[w];
-      hold_drop[w] = hold_q[w] && drop_warp[w];
-    end
-    if (warp_ctl.init_valid) begin
-      hold_wake[warp_ctl.init_warp] = 1'b0;
-      hold_drop[warp_ctl.init_warp] = hold_q[warp_ctl.init_warp];
-    end
-  end
-
-  assign hold_decided = q_line_go && dmem.req_ready && hold_q[q_inst_q.warp] &&
-      (q_inst_q.seq == hold_seq_q[q_inst_q.warp]) && !hold_drop[q_inst_q.warp];
-  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
-      !hold_wake[q_inst_q.warp] &&
-      !(warp_ctl.init_valid && (warp_ctl.init_warp == q_inst_q.warp));
-
-  always_comb begin
-    hold_set = hold_wake;
-    hold_end = hold_drop;
-    if (hold_arrive) hold_set[q_inst_q.warp] = 1'b1;
-    if (hold_decided) hold_end[q_inst_q.warp] = 1'b1;
-  end
-
-  // Only the request in the staging register can start or end a hold on the L1D's decision of
-  // this cycle. The count is summed without it, and the decision selects one step up or down.
-  assign held_base = held_count_q - HELD_W'($countones(hold_drop)) +
-      HELD_W'($countones(hold_wake));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      hold_q       <= '0;
-      held_count_q <= '0;
-    end else begin
-      hold_q <= (hold_q & ~hold_end) | hold_set;
-      if (hold_arrive && !hold_decided) held_count_q <= held_base + HELD_W'(1);
-      else if (hold_decided && !hold_arrive) held_count_q <= held_base - HELD_W'(1);
-      else held_count_q <= held_base;
-    end
-  end
-
-  // A waiter's number is that of its warp's oldest instruction.
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (hold_set[w]) hold_seq_q[w] <= next_q[w];
-    end
-  end
-
-  assign dmem.req_held   = hold_q[q_inst_q.warp] && (q_inst_q.seq == hold_seq_q[q_inst_q.warp]);
-  // An allocation given back stays reserved until the next waiter holds it.
-  assign dmem.held_count = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
-
-  // OLDEST UNACCEPTED NUMBER
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int w = 0; w < NUM_WARPS; w++) next_q[w] <= '0;
-    end else begin
-      if (q_accept_final) next_q[q_inst_q.warp] <= next_q[q_inst_q.warp] + 1'b1;
-      if (warp_ctl.init_valid) next_q[warp_ctl.init_warp] <= '0;
-    end
-  end
 
   // Acceptance is sent in the cycle the L1D takes the last line, so the warp's next memory
   // instruction can issue a cycle earlier. The scheduler only registers it.
