@@ -3,6 +3,7 @@ pkg/sct_mem_pkg.sv
 fma/sct_fp_pkg.sv
 alu/sct_alu_pkg.sv
 opc/sct_opc_pkg.sv
+lsu/sct_lsu_pkg.sv
 if/sct_warp_ctl_if.sv
 if/sct_ctx_if.sv
 if/sct_ibuf_if.sv
@@ -59,6 +60,7 @@ lsu/sct_lsu_atom.sv
 lsu/sct_lsu_load.sv
 lsu/sct_lsu_retire.sv
 lsu/sct_lsu_smem.sv
+lsu/sct_lsu_line.sv
 lsu/sct_lsu_order.sv
 lsu/sct_lsu.sv
 l1d/sct_l1d_atom.sv

@@ -3,6 +3,7 @@ module sct_lsu
   import sct_cfg_pkg::*;
   import sct_pkg::*;
   import sct_mem_pkg::*;
+  import sct_lsu_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -20,21 +21,6 @@ module sct_lsu
   localparam int unsigned ASLOTS = 4;
   localparam int unsigned LIT_W = $clog2(LIT_ENTRIES);
   localparam int unsigned ASLOT_W = $clog2(ASLOTS);
-
-  typedef enum logic [2:0] {
-    OP_GLOAD  = 3'd0,
-    OP_GSTORE = 3'd1,
-    OP_GATOM  = 3'd2,
-    OP_SHARED = 3'd3,
-    OP_FENCE  = 3'd4
-  } op_class_e;
-
-  typedef enum logic [1:0] {
-    Q_LINE   = 2'd0,
-    Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue, or retired
-    Q_RETIRE = 2'd2,  // every lane trapped
-    Q_BEHIND = 2'd3   // a local step refused behind an older instruction
-  } q_kind_e;
 
   typedef logic [MEM_SLOT_W-1:0] mem_slot_t;
 
@@ -147,30 +133,26 @@ module sct_lsu
   assign slot_alloc = addr_take && new_slot;
 
   // C-TO-Q MOVE
-  logic             q_valid_q;
-  q_kind_e          q_kind_q;
-  logic             q_acc;
-  logic             q_ref;
-  logic             q_free;
-  logic             q_load;
-  logic             q_final;
-  q_kind_e          q_load_kind;
-  lane_mask_t       move_lanes;
-  logic       [4:0] lead;
-  line_addr_t       lead_line;
-  lane_mask_t       line_lanes;
-  logic             store_hold;
-  logic             store_mis;
-  logic             store_first_mis;  // a store whose misaligned lanes are still to be recorded
-  logic             lt_free;
-  dmem_tag_t        lt_idx;
-  logic             smem_free;
-  logic             smem_start;
-  logic             fq_room;
-  logic             fq_push;
-  lsu_trap_t        c_trap;
-  logic             local_ok;
-  logic             q_accept_final;
+  q_kind_e    q_kind_q;
+  logic       q_ref;
+  logic       q_free;
+  logic       q_load;
+  logic       q_final;
+  q_kind_e    q_load_kind;
+  lane_mask_t move_lanes;
+  lane_mask_t line_lanes;
+  logic       store_hold;
+  logic       store_mis;
+  logic       store_first_mis;  // a store whose misaligned lanes are still to be recorded
+  logic       lt_free;
+  dmem_tag_t  lt_idx;
+  logic       smem_free;
+  logic       smem_start;
+  logic       fq_room;
+  logic       fq_push;
+  lsu_trap_t  c_trap;
+  logic       local_ok;
+  logic       q_accept_final;
 
   // The warp's store error mask takes a store's misaligned lanes only once the warp's older
   // bursts have their responses, because it follows the responses of one store at a time. A
@@ -180,18 +162,6 @@ module sct_lsu
       store_busy[c_inst_q.warp];
   assign store_first_mis = (c_class_q == OP_GSTORE) && (c_mis_q != '0);
   assign store_mis = q_load && (q_load_kind == Q_LINE) && store_first_mis && (c_rem_q != '0);
-
-  always_comb begin
-    lead = '0;
-    for (int l = WARP_SIZE - 1; l >= 0; l--) begin
-      if (c_rem_q[l]) lead = 5'(l);
-    end
-    lead_line = c_addr_q[lead][31:LINE_OFF_W];
-    for (int l = 0; l < WARP_SIZE; l++) begin
-      line_lanes[l] = c_rem_q[l] && (c_addr_q[l][31:LINE_OFF_W] == lead_line);
-    end
-    if (c_class_q == OP_GATOM) line_lanes = lane_mask_t'(1) << lead;
-  end
 
   always_comb begin
     q_load      = 1'b0;
@@ -301,166 +271,27 @@ module sct_lsu
   assign c_trap.cause = (c_mis_q == '0) ? CAUSE_SHARED_RANGE :
       (c_inst_q.mem.kind == MEM_LOAD) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
 
-  // STORE LINE IMAGE
-  logic [ LINE_BITS-1:0] store_data;
-  logic [LINE_BYTES-1:0] store_strb;
-
-  always_comb begin
-    store_data = '0;
-    store_strb = '0;
-    for (int l = 0; l < WARP_SIZE; l++) begin
-      logic  [3:0] lane_strb;
-      word_t       lane_word;
-      logic  [4:0] word_idx;
-
-      case (c_size_q)
-        SIZE_BYTE: begin
-          lane_strb = 4'b0001 << c_addr_q[l][1:0];
-          lane_word = {4{c_data_q[l][7:0]}};
-        end
-        SIZE_HALF: begin
-          lane_strb = 4'b0011 << c_addr_q[l][1:0];
-          lane_word = {2{c_data_q[l][15:0]}};
-        end
-        default: begin
-          lane_strb = 4'b1111;
-          lane_word = c_data_q[l];
-        end
-      endcase
-      word_idx = c_addr_q[l][LINE_OFF_W-1:2];
-      // Later lanes overwrite earlier ones, so the highest lane wins a shared byte.
-      for (int k = 0; k < WORDS; k++) begin
-        for (int j = 0; j < 4; j++) begin
-          if (line_lanes[l] && (word_idx == 5'(k)) && lane_strb[j]) begin
-            store_data[(k*4+j)*8+:8] = lane_word[j*8+:8];
-            store_strb[k*4+j]        = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
   // LINE REQUEST STAGE
-  logic                        q_valid_d;
-  dmem_kind_e                  q_dkind_q;
+  dmem_kind_e               q_dkind_q;
   // The immediate and group mask are not needed past the check stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  lsu_inst_t                   q_inst_q;
+  lsu_inst_t                q_inst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                  q_line_q;
-  lane_mask_t                  q_lanes_q;
-  dmem_tag_t                   q_tag_q;
-  logic       [ LINE_BITS-1:0] q_wdata_q [2];
-  logic       [LINE_BYTES-1:0] q_wstrb_q [2];
-  logic                        q_wsel_q;  // store data buffer of the staged request
-  logic       [           4:0] q_word_q;
-  logic       [           4:0] q_lane_q;
-  word_t                       q_adata_q;
-  logic       [     LIT_W-1:0] q_lit_q;
-  logic       [   ASLOT_W-1:0] q_slot_q;
-  cause_e                      q_cause_q;
-  logic                        q_retire_gnt;
-  logic                        local_q_req;
-  logic                        local_gnt;
-  logic                        q_adv;
-  logic                        q_line_req;
-  logic                        q_order_ok;
-  logic                        q_line_go;
-  logic                        q_behind;
-  logic                        q_take;
-
-  // REQUEST OUTCOME
-  assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
-  assign q_line_go = q_line_req && q_order_ok;
-  assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
-  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
-      (q_kind_q != Q_RETIRE));
-  assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
-  assign q_take = q_line_go && dmem.req_ready && !dmem.req_refuse;
-  assign q_acc = q_adv && !q_ref;
-  assign q_accept_final = q_acc && q_final_q;
-  assign q_free = !q_valid_q || q_acc;
-  assign q_valid_d = q_load || (q_valid_q && !q_adv);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      q_valid_q <= 1'b0;
-      q_kind_q  <= Q_LINE;
-      q_final_q <= 1'b0;
-    end else begin
-      q_valid_q <= q_valid_d;
-      if (q_load) begin
-        q_kind_q  <= q_load_kind;
-        q_final_q <= q_final;
-      end else if (q_retire_gnt) begin
-        // A retirement is accepted in the cycle after its final writeback is granted, so the
-        // acceptance and the staging register's loads do not wait on the writeback arbitration.
-        q_kind_q <= Q_ACCEPT;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (q_load) begin
-      case (c_class_q)
-        OP_GLOAD:  q_dkind_q <= DMEM_LOAD;
-        OP_GSTORE: q_dkind_q <= DMEM_STORE;
-        default:   q_dkind_q <= DMEM_ATOMIC;
-      endcase
-      q_inst_q  <= c_inst_q;
-      q_line_q  <= lead_line;
-      // A retirement carries the failed lanes instead.
-      // A retirement carries the failed lanes, a refused local step every lane.
-      q_lanes_q <= (q_load_kind == Q_RETIRE) ? c_trap.mask :
-          (q_load_kind == Q_BEHIND) ? c_inst_q.mask : move_lanes;
-      q_cause_q <= c_trap.cause;
-      q_tag_q   <= (c_class_q == OP_GATOM) ? dmem_tag_t'(c_slot_q) : lt_idx;
-      q_word_q  <= c_addr_q[lead][LINE_OFF_W-1:2];
-      q_lane_q  <= lead;
-      q_adata_q <= (c_inst_q.mem.kind == MEM_LR) ? '0 : c_data_q[lead];
-      q_lit_q   <= c_lit_q;
-      q_slot_q  <= c_slot_q;
-    end
-  end
-
-  // STORE DATA BUFFERS
-  // The line image is written to the buffer that the staged request does not use, in every
-  // cycle in which the check stage holds a store, and the staging register takes that buffer
-  // when it loads the store. The wide write then does not wait for the L1D's decision.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) q_wsel_q <= 1'b0;
-    else if (q_load && (c_class_q == OP_GSTORE)) q_wsel_q <= !q_wsel_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (c_valid_q && (c_class_q == OP_GSTORE)) begin
-      q_wdata_q[!q_wsel_q] <= store_data;
-      q_wstrb_q[!q_wsel_q] <= store_strb;
-    end
-  end
-
-  assign dmem.req_valid = q_line_go;
-  assign dmem.req_kind = q_dkind_q;
-  assign dmem.req_warp = q_inst_q.warp;
-  assign dmem.req_line = q_line_q;
-  assign dmem.req_lanes = q_lanes_q;
-  assign dmem.req_tag = q_tag_q;
-  assign dmem.req_last = q_final_q;
-  assign dmem.req_gen = gen_q[q_inst_q.warp];
-  assign dmem.req_pc = q_inst_q.pc;
-  assign dmem.req_wdata = q_wdata_q[q_wsel_q];
-  assign dmem.req_wstrb = q_wstrb_q[q_wsel_q];
-  assign dmem.req_word = q_word_q;
-  assign dmem.req_lane = q_lane_q;
-  assign dmem.req_adata = q_adata_q;
-
-  always_comb begin
-    case (q_inst_q.mem.kind)
-      MEM_LR:  dmem.req_amo = AMO_LR;
-      MEM_SC:  dmem.req_amo = AMO_SC;
-      default: dmem.req_amo = q_inst_q.mem.amo;
-    endcase
-  end
+  lane_mask_t               q_lanes_q;
+  dmem_tag_t                q_tag_q;
+  logic       [        4:0] q_lane_q;
+  logic       [  LIT_W-1:0] q_lit_q;
+  logic       [ASLOT_W-1:0] q_slot_q;
+  logic                     q_line_req;
+  logic                     q_order_ok;
+  logic                     q_line_go;
+  logic                     q_behind;
+  logic                     q_take;
+  logic                     local_q_req;
+  logic                     local_gnt;
+  logic       [ PART_W-1:0] retire_part;
+  lsu_wb_t                  retire_wb;
+  lsu_trap_t                retire_trap;
 
   // EVENTS
   wait_res_e refuse_res;
@@ -725,36 +556,59 @@ module sct_lsu
       .busy_o    (perf.smem_busy)
   );
 
-  // Q_RETIRE writeback of an instruction whose lanes all trapped, or a dropped local step
-  lsu_wb_t         retire_wb;
-  lsu_trap_t       retire_trap;
-  logic [PART_W-1:0] retire_part;
-
-  assign local_q_req = q_valid_q && (q_kind_q == Q_RETIRE);
-  assign q_retire_gnt = local_q_req && local_gnt;
-
-  always_comb begin
-    retire_wb         = '0;
-    retire_wb.last    = 1'b1;
-    retire_trap       = '0;
-    if (local_q_req) begin
-      retire_part       = q_inst_q.part;
-      retire_wb.warp    = q_inst_q.lwarp;
-      retire_wb.rd      = q_inst_q.rd;
-      retire_wb.rd_we   = q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
-      retire_wb.rclass  = mem_class(q_inst_q.mem.kind);
-      retire_trap.warp  = q_inst_q.warp;
-      retire_trap.mask  = q_lanes_q;
-      retire_trap.pc    = q_inst_q.pc;
-      retire_trap.cause = q_cause_q;
-    end else begin
-      retire_part       = part_of(drop_local_warp);
-      retire_wb.warp    = local_of(drop_local_warp);
-      retire_wb.rd      = drop_rd_q[drop_local_warp][drop_local_slot];
-      retire_wb.rd_we   = drop_we_q[drop_local_warp][drop_local_slot];
-      retire_wb.rclass  = drop_class_q[drop_local_warp][drop_local_slot];
-    end
-  end
+  // LINE REQUEST STAGE AND LOCAL RETIREMENT
+  sct_lsu_line #(
+      .LIT_ENTRIES(LIT_ENTRIES),
+      .ASLOTS     (ASLOTS)
+  ) u_line (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .gen_i         (gen_q),
+      .check_valid_i (c_valid_q),
+      .check_class_i (c_class_q),
+      .check_inst_i  (c_inst_q),
+      .check_size_i  (c_size_q),
+      .check_addr_i  (c_addr_q),
+      .check_data_i  (c_data_q),
+      .check_lit_i   (c_lit_q),
+      .check_slot_i  (c_slot_q),
+      .trap_lanes_i  (c_trap.mask),
+      .trap_cause_i  (c_trap.cause),
+      .check_rem_i   (c_rem_q),
+      .line_lanes_o  (line_lanes),
+      .load_i        (q_load),
+      .load_kind_i   (q_load_kind),
+      .load_final_i  (q_final),
+      .load_lanes_i  (move_lanes),
+      .tag_i         (lt_idx),
+      .order_ok_i    (q_order_ok),
+      .free_o        (q_free),
+      .kind_o        (q_kind_q),
+      .final_o       (q_final_q),
+      .inst_o        (q_inst_q),
+      .dkind_o       (q_dkind_q),
+      .lanes_o       (q_lanes_q),
+      .tag_o         (q_tag_q),
+      .lane_o        (q_lane_q),
+      .lit_o         (q_lit_q),
+      .slot_o        (q_slot_q),
+      .line_req_o    (q_line_req),
+      .line_go_o     (q_line_go),
+      .behind_o      (q_behind),
+      .refuse_o      (q_ref),
+      .take_o        (q_take),
+      .accept_final_o(q_accept_final),
+      .drop_warp_i   (drop_local_warp),
+      .drop_rd_i     (drop_rd_q[drop_local_warp][drop_local_slot]),
+      .drop_we_i     (drop_we_q[drop_local_warp][drop_local_slot]),
+      .drop_class_i  (drop_class_q[drop_local_warp][drop_local_slot]),
+      .retire_req_o  (local_q_req),
+      .retire_part_o (retire_part),
+      .retire_wb_o   (retire_wb),
+      .retire_trap_o (retire_trap),
+      .local_gnt_i   (local_gnt),
+      .dmem          (dmem)
+  );
 
   sct_lsu_retire #(
       .ASLOTS(ASLOTS)
