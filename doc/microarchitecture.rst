@@ -368,7 +368,9 @@ all four, so the LSU takes a whole warp register per transfer instead:
   them: an instruction already collected goes through the LSU and retires as any other.
 
 The input registers, address generation and the per-lane checks (misalignment and the shared
-range) are a module of their own (``sct_lsu_addr``).
+range) are a module of their own (``sct_lsu_addr``). So are the request stage with its store
+line image and the writeback of a local retirement (``sct_lsu_line``), and the order checks with
+the wake-ups and held allocations of the LSU's waiters (``sct_lsu_order``).
 
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------

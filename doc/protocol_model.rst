@@ -662,7 +662,7 @@ model.
        counted twice. It also waits for older writes and atomics to other lines, which only
        delays the AR.
    * - A refusal arriving with a free of its resource is woken (``ARRIVAL_SEES_WAKE``)
-     - ``sct_lsu``: ``refuse_seq`` from ``wake_sum_q``; ``sct_sched_replay``:
+     - ``sct_lsu_order``: ``arrive_woken`` from ``freed``; ``sct_sched_replay``:
        ``arrive_woken``
      - Agree. ``wake_count`` is registered one cycle after the free, for both sums alike.
    * - A free wakes every order waiter (``ORDER_WAKES_ALL``)
