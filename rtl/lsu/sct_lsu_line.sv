@@ -134,8 +134,8 @@ module sct_lsu_line
   line_addr_t                  q_line_q;
   lane_mask_t                  q_lanes_q;
   dmem_tag_t                   q_tag_q;
-  logic       [ LINE_BITS-1:0] q_wdata_q                                            [2];
-  logic       [LINE_BYTES-1:0] q_wstrb_q                                            [2];
+  logic       [ LINE_BITS-1:0] q_wdata_q [2];
+  logic       [LINE_BYTES-1:0] q_wstrb_q [2];
   logic                        q_wsel_q;  // store data buffer of the staged request
   logic       [           4:0] q_word_q;
   logic       [           4:0] q_lane_q;

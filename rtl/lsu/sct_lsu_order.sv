@@ -54,19 +54,19 @@ module sct_lsu_order
   // the youngest waiter. A waiter dropped in this cycle takes no wake.
   localparam int unsigned RANK_W = $clog2(NUM_WARPS + 1);
 
-  logic res_ref;
-  logic [NUM_WARPS-1:0] wait_q;
-  logic [NUM_WARPS-1:0] waiting;
-  logic [WAKE_W-1:0] freed[NUM_WAIT_RES];
-  logic [WAKE_W-1:0] returned_q[NUM_WAIT_RES];
-  wait_res_e wait_res_q[NUM_WARPS];
-  logic [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
-  logic [NUM_WARPS-1:0] woken;
-  logic arrive_woken;
-  logic [NUM_WAIT_RES-1:0] arrive_woken_of;  // a refusal for each resource
-  logic [NUM_WARPS-1:0] wake_q;
+  logic                                  res_ref;
+  logic       [NUM_WARPS-1:0]            wait_q;
+  logic       [NUM_WARPS-1:0]            waiting;
+  logic       [   WAKE_W-1:0]            freed        [NUM_WAIT_RES];
+  logic       [   WAKE_W-1:0]            returned_q   [NUM_WAIT_RES];
+  wait_res_e                             wait_res_q   [NUM_WARPS];
+  logic       [NUM_WARPS-1:0][NUM_WARPS-1:0] wait_older;
+  logic       [NUM_WARPS-1:0]            woken;
+  logic                                  arrive_woken;
+  logic       [NUM_WAIT_RES-1:0]         arrive_woken_of;  // a refusal for each resource
+  logic       [NUM_WARPS-1:0]            wake_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_WARPS-1:0] wait_grant;  // the order alone is used
+  logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign res_ref = refuse_i && !behind_i;
@@ -88,22 +88,27 @@ module sct_lsu_order
     return (32'(res) < NUM_WAIT_RES) ? count[res] : '0;
   endfunction
 
+  // Warps of a mask that wait on, or were woken for, one resource
+  function automatic logic [RANK_W-1:0] count_on(input logic [NUM_WARPS-1:0] warps,
+                                                 input wait_res_e res_of[NUM_WARPS],
+                                                 input wait_res_e res);
+    logic [RANK_W-1:0] count;
+    count = '0;
+    for (int w = 0; w < NUM_WARPS; w++) count = count + RANK_W'(warps[w] && (res_of[w] == res));
+    return count;
+  endfunction
+
   assign waiting = wait_q & ~drop_warp_i;
 
   always_comb begin
     for (int r = 0; r < NUM_WAIT_RES; r++) freed[r] = dmem.wake_count[r] + returned_q[r];
   end
 
+  // A waiter's rank is the count of older waiters on its resource.
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wait
     logic [RANK_W-1:0] rank;
 
-    always_comb begin
-      rank = '0;
-      for (int v = 0; v < NUM_WARPS; v++) begin
-        rank = rank + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_q[w]) && wait_older[w][v]);
-      end
-    end
-
+    assign rank = count_on(waiting & wait_older[w], wait_res_q, wait_res_q[w]);
     assign woken[w] = waiting[w] && (WAKE_W'(rank) < freed_of(wait_res_q[w], freed));
   end
 
@@ -111,12 +116,7 @@ module sct_lsu_order
   // selects the resource of its refusal.
   always_comb begin
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      logic [RANK_W-1:0] count;
-      count = '0;
-      for (int v = 0; v < NUM_WARPS; v++) begin
-        count = count + RANK_W'(waiting[v] && (wait_res_q[v] == wait_res_e'(r)));
-      end
-      arrive_woken_of[r] = WAKE_W'(count) < freed[r];
+      arrive_woken_of[r] = WAKE_W'(count_on(waiting, wait_res_q, wait_res_e'(r))) < freed[r];
     end
     arrive_woken = 1'b0;
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
@@ -190,12 +190,7 @@ module sct_lsu_order
     end else begin
       woke_q <= (woke_q & ~woke_end) | woke_set;
       for (int r = 0; r < NUM_WAIT_RES; r++) begin
-        logic [WAKE_W-1:0] count;
-        count = '0;
-        for (int w = 0; w < NUM_WARPS; w++) begin
-          count = count + WAKE_W'(give_back[w] && (woke_res_q[w] == wait_res_e'(r)));
-        end
-        returned_q[r] <= count;
+        returned_q[r] <= WAKE_W'(count_on(give_back, woke_res_q, wait_res_e'(r)));
       end
     end
   end
@@ -214,15 +209,15 @@ module sct_lsu_order
   // miss cannot take the entry that woke it. The L1D counts the entries freed in the previous
   // cycle as held too, because they are handed out only now.
   logic     [NUM_WARPS-1:0] hold_q;
-  mem_seq_t                 hold_seq_q                                       [NUM_WARPS];
-  logic     [NUM_WARPS-1:0] hold_wake;  // woken for a freed unit
-  logic     [NUM_WARPS-1:0] hold_drop;  // dropped or launched
+  mem_seq_t                 hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] hold_wake;    // woken for a freed unit
+  logic     [NUM_WARPS-1:0] hold_drop;    // dropped or launched
   logic                     hold_arrive;  // a refusal woken in its own cycle
   logic                     hold_decided;  // the held request is decided
   logic     [NUM_WARPS-1:0] hold_set;
   logic     [NUM_WARPS-1:0] hold_end;
-  logic     [   HELD_W-1:0] held_count_q;
-  logic     [   HELD_W-1:0] held_base;
+  logic     [ HELD_W-1:0]   held_count_q;
+  logic     [ HELD_W-1:0]   held_base;
 
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
