@@ -33,7 +33,7 @@ module sct_lsu_line
     input  logic       load_final_i,  // no lanes remain behind this move
     input  lane_mask_t load_lanes_i,
     input  dmem_tag_t  tag_i,         // free line tag for a load
-    output lane_mask_t line_lanes_o,  // remaining lanes on the lowest one's line
+    output lane_mask_t line_lanes_o,  // remaining lanes on the lead lane's line
 
     // STAGED REQUEST
     input  logic                     order_ok_i,     // the warp's oldest unaccepted instruction
