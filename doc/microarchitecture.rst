@@ -37,7 +37,8 @@ Launch and abort (``sct_warp_ctl_if``)
   warp l dropped in that cycle by its number modulo 4. Their remaining lanes are never replayed, and the LSU sends each
   instruction's final writeback once the lines it has already accepted are done. The
   instruction therefore retires once, and only after nothing of it can still write a register.
-- Every unit reports a trap no later than the retirement of the trapping instruction. Dispatch
+- Every unit reports a trap found after issue in the cycle in which the trapping instruction
+  retires, and the scheduler reports a trap found before issue in place of its issue. Dispatch
   frees a CTA only after every warp has been seen idle in three consecutive cycles, and for a
   trap at least three cycles after abort rises.
 - Dispatch frees a CTA only when every one of its warps is idle (``warp_idle_o`` of its
@@ -534,15 +535,20 @@ Abort and launch
 Trap reports
 ~~~~~~~~~~~~
 
-- Trapping lanes are reported by the LSU on its trap port in the first cycle in which the
-  instruction's last writeback is offered on the writeback port. The collector retires the
-  instruction when its bank write is done, which is in that cycle or later: a writeback that
-  merges into a partly written row (a load with misaligned lanes is one) retires one cycle
-  after the collector takes it, and the collector may take it late. Every LSU trap is therefore
-  reported no later than its instruction retires, and can be reported a cycle or more before
-  it. The instruction retires once, with the lanes that did not trap written back, and gives one report: the lanes of its
-  first cause in the order misaligned, shared range, access fault. Lanes with a later cause are
-  neither written back nor reported.
+- Trapping lanes are reported by the LSU on its trap port in the cycle in which the collector
+  takes the instruction's last writeback. That is the cycle of its bank write and of its
+  retirement on ``sct_retire_if``, because the collector takes a writeback that merges into a
+  partly written row (a load with misaligned lanes is one) only in its write cycle, a cycle
+  after it reads the row. The report is therefore not registered in the LSU: it is the writeback
+  register's trap bit and the collector's ``ready``. Dispatch registers every trap source, so
+  reports that retire in one cycle are compared in one cycle, and the lower warp wins.
+- At most one writeback with trapping lanes waits in the LSU's writeback registers, over both
+  partitions, so the LSU never has two reports in one cycle. A source with trapping lanes is
+  not granted while another one waits for the collector, and its partition's writeback register
+  loads nothing in that cycle.
+- The instruction retires once, with the lanes that did not trap written back, and gives one
+  report: the lanes of its first cause in the order misaligned, shared range, access fault.
+  Lanes with a later cause are neither written back nor reported.
 - A lane of a global instruction that fails the misalignment or shared range check is done at
   its first pass through the address stage. It never reaches memory, is never among a
   refusal's lanes, and counts as accepted for ``accept_valid``. The other lanes of the
