@@ -258,6 +258,10 @@ module sct_lsu_chk
   a_trap_lanes :
   assert property (trap_valid |-> trap_mask != '0);
 
+  // A trap is reported in the cycle its last writeback is taken
+  a_trap_at_retire :
+  assert property (trap_valid |-> (wb_valid & wb_ready & wb_last) != '0);
+
   // TAGS AND ENTRIES NEVER TAKEN TWICE OR FREED WHEN IDLE
   a_lt_take :
   assert property (lt_take |-> !lt_valid[lt_idx]);

@@ -318,9 +318,12 @@ module sct_lsu_retire
   logic [SOURCES-1:0] part_pick [NUM_PARTITIONS];
   logic [SOURCES-1:0] trap_want;
   logic [SOURCES-1:0] trap_gnt;
+  logic [NUM_PARTITIONS-1:0] trap_wait;  // a trapping writeback not taken in this cycle
+  logic [NUM_PARTITIONS-1:0] trap_retire;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_wb
     logic                          out_valid_q;
+    logic                          out_trap_q;
     lsu_wb_t                       out_q;
     logic                          out_free;
     logic    [        SOURCES-1:0] request;
@@ -365,10 +368,13 @@ module sct_lsu_retire
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         out_valid_q <= 1'b0;
+        out_trap_q  <= 1'b0;
         turn_q      <= '0;
       end else begin
         if (load) out_valid_q <= 1'b1;
         else if (wb[p].ready) out_valid_q <= 1'b0;
+        if (load) out_trap_q <= (trap_gnt & part_pick[p]) != '0;
+        else if (wb[p].ready) out_trap_q <= 1'b0;
         for (int s = 0; s < SOURCES; s++) begin
           if (pick[s] && load) turn_q <= (s == SOURCES - 1) ? '0 : ($clog2(SOURCES))'(s + 1);
         end
@@ -379,7 +385,9 @@ module sct_lsu_retire
       if (load) out_q <= load_value;
     end
 
-    assign part_pick[p]  = pick;
+    assign part_pick[p]   = pick;
+    assign trap_wait[p]   = out_valid_q && out_trap_q && !wb[p].ready;
+    assign trap_retire[p] = out_valid_q && out_trap_q && wb[p].ready;
 
     assign wb[p].valid   = out_valid_q;
     assign wb[p].warp    = out_q.warp;
@@ -401,13 +409,14 @@ module sct_lsu_retire
   end
 
   // TRAP ARBITRATION
-  // A source asks only once it holds its writeback grant, so a trap leaves with its retirement.
+  // A source asks only once it holds its writeback grant, and not while another trapping
+  // writeback waits for the collector, so one trap register serves both partitions.
   lsu_trap_t trap_value;
   logic      trap_load;
   logic      trap_taken;
 
   always_comb begin
-    trap_want  = wb_gnt & src_needs_trap;
+    trap_want  = (trap_wait != '0) ? '0 : wb_gnt & src_needs_trap;
     trap_gnt   = '0;
     trap_taken = 1'b0;
     trap_value = '0;
@@ -422,10 +431,9 @@ module sct_lsu_retire
     trap_load = trap_taken;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) trap.valid <= 1'b0;
-    else trap.valid <= trap_load;
-  end
+  // The report goes out with the collector's take of the writeback, which is its retirement, so
+  // valid comes straight from ready. Dispatch registers it.
+  assign trap.valid = trap_retire != '0;
 
   always_ff @(posedge clk_i) begin
     if (trap_load) begin

@@ -319,6 +319,10 @@ module sct_opc_chk
 
     a_last_retires :
     assert property (wb_valid[p] && wb_ready[p] && wb_last[p] |-> retire_valid[p]);
+
+    // The harness times a retirement by the take, so no bank write may follow it
+    a_write_at_take :
+    assert property (wb_writes[p] |-> wb_valid[p] && wb_ready[p]);
   end
 
   // PIPE HANDSHAKES
