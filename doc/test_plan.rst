@@ -96,8 +96,8 @@ non-zero, with no other warp able to raise it.
        with another misaligned lane right behind it. The report carries the first store's lane
        alone
      - ``store_misaligned_behind_store``
-   * - A split load with a misaligned lane, reported a cycle before the collector takes its last
-       writeback, and an ECALL of a lower warp (``trap_early_ecall``) or a higher warp
+   * - A split load with a misaligned lane, whose last writeback merges into a partly written row,
+       and an ECALL of a lower warp (``trap_early_ecall``) or a higher warp
        (``trap_early_ecall_above``) of the CTA, swept over the cycles around them in 36 CTAs.
        The first trap is decided by retirement
      - ``trap_early_ecall``, ``trap_early_ecall_above``
@@ -116,15 +116,13 @@ non-zero, with no other warp able to raise it.
        the order shared memory takes them and fails if a warp's accesses are taken out of issue
        order, a lane twice, or an access never
 
-The harness times a retirement by the cycle in which the collector takes the final writeback,
-because the bank write is not probed. By the microarchitecture notes, a writeback that merges into
-a partly written row is written a cycle later, and the harness cannot tell which of the two
-cycles the rule of the first trap means. In ``trap_early_ecall_above``, CTA 15 reports the ECALL of
-warp 3 in the cycle in which the collector takes the split load's last writeback. The harness
-sees both retire in that cycle and expects warp 2, the lower warp, while by the bank write the
-ECALL retires first. In the failing CTAs of both sweeps the answer is the same by either measure.
-The sweeps do not check that they reach these cycles. On both builds the ECALL is reported in
-the cycle of the load's take in CTA 15 and in the cycle of its report in CTAs 17 and 18.
+The harness times a retirement by the cycle in which the collector takes the final writeback.
+That is the cycle of the bank write, which the collector checker asserts (``a_write_at_take``),
+and the harness fails a trap report that comes before a retirement it can time to the cycle. On
+the Small build, CTA 15 of both sweeps retires the ECALL and the split load in one cycle, and
+CTAs 17 and 18 retire the ECALL a cycle before the load. The report names warp 1 in all three
+CTAs of ``trap_early_ecall``, and warp 2, then warp 3 twice in ``trap_early_ecall_above``. The
+sweeps do not check that they reach these cycles, which the retire trace shows.
 
 ``abort_refusal`` does not check that a refusal arrived after the abort, because refusals are not
 probed. Its retire trace shows it. On the Small build (seed 605), in CTAs 4 and 20 the first of

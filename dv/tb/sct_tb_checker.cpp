@@ -651,9 +651,8 @@ void Checker::precise_trap(uint64_t cycle, SlotState& s, int warp, uint32_t mask
   s.precise_pc = pc;
 }
 
-// A unit reports a trap found at retirement no later than the cycle its instruction retires. A
-// load's report can come a cycle before its last writeback, so the retire trace stays the
-// measure of the retirement, and the report bounds it from below.
+// A unit reports a trap found at retirement in the cycle its instruction retires, which the
+// retire trace gives as the collector's take of the last writeback.
 void Checker::retired_trap(uint64_t cycle, int warp, uint32_t mask, uint32_t pc, uint32_t cause,
                            const std::string& where) {
   const Warp& w = model_.warps[static_cast<size_t>(warp)];
@@ -687,7 +686,8 @@ void Checker::retired_trap(uint64_t cycle, int warp, uint32_t mask, uint32_t pc,
   if (r.latest == kNever) r.earliest = kNever;
 }
 
-// Every trapping instruction that retires while its CTA runs must have been reported by then.
+// Every trapping instruction that retires while its CTA runs must have been reported by then, and
+// one whose retirement is known to the cycle must not have been reported earlier.
 void Checker::settle_retirements(uint64_t cycle) {
   for (SlotState& s : slots_) {
     for (int port : s.retiring) retire_no_result(cycle, s, port);
@@ -698,10 +698,10 @@ void Checker::settle_retirements(uint64_t cycle) {
     const Retirement& r = retirement(cta, index);
     auto abort = cta_abort_.find(cta);
     bool running = abort == cta_abort_.end() || abort->second > cycle;
-    if (options_.trace && r.reported != kNever)
-      std::printf("%8llu trap of pc %s reported %llu cycles before its retirement\n",
-                  static_cast<unsigned long long>(cycle), hex(t.pc).c_str(),
-                  static_cast<unsigned long long>(cycle - r.reported));
+    if (!t.at_issue && r.reported != kNever && r.reported < cycle && r.earliest == r.latest)
+      report_.fail(cycle, "the trap of warp " + std::to_string(t.warp_in_cta) + " pc " + hex(t.pc) + " of CTA " +
+                              std::to_string(model_.ctas[static_cast<size_t>(cta)].launch.cta) + " was reported " +
+                              std::to_string(cycle - r.reported) + " cycles before its retirement");
     if (t.at_issue || r.reported != kNever || !running) continue;
     report_.fail(cycle, "the instruction of trap warp " + std::to_string(t.warp_in_cta) + " mask " + hex(t.mask) +
                             " pc " + hex(t.pc) + " cause " + std::to_string(t.cause) + " of CTA " +
