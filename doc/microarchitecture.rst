@@ -808,6 +808,11 @@ Result register
   the result register is full and D holds a last round (the gather register may hold that
   instruction in the next cycle). No lane is lost however long the grant is held off, and the
   waiting register fills and ``free_o`` falls.
+- With one-round instructions waiting, a grant held off for a single cycle costs two cycles of
+  rounds: the held instruction waits in the result register for one cycle and the next one in
+  the gather register for another. A hold of either of the last two writebacks of a stream
+  costs one cycle. On the Small build the grant is held this way whenever the collector leaves
+  the LSU's single writeback register full for a cycle.
 - A shared or atomic instruction writes back once with all its lanes (``whole`` set). A store
   writes back with no lanes and retires when written: its last write is done in its last round
   or, for a sub-word store, in D, which is no later than the cycle its writeback is presented.
@@ -839,7 +844,8 @@ Counters
 Shared memory strobes two counters of the control registers: ``SMEM_ROUNDS`` in each cycle a
 round serves at least one lane, and ``SMEM_BUSY`` in each cycle any of its registers holds an
 instruction. A stream of n conflict-free loads or word stores, with every writeback granted when
-presented, counts n rounds and n + 1 busy cycles.
+presented, counts n rounds and n + 1 busy cycles. Each gap in the hand-overs of such a stream
+therefore adds one busy cycle without a round.
 
 Copy bandwidth
 --------------

@@ -10,6 +10,8 @@ module tb_lsu_smem;
   localparam int unsigned HOLD_CYCLES = 300;
   localparam int unsigned RANDOM_OPS = 3000;
   localparam int unsigned DRAIN_LIMIT = 5000;
+  localparam int unsigned HOLD_STREAM = 96;
+  localparam int unsigned HOLD_PERIOD = 7;  // one held cycle in seven, so each is isolated
 
   // CLOCK AND RESET
   logic clk;
@@ -248,6 +250,7 @@ module tb_lsu_smem;
   int                     gap_pct;  // chance of an idle cycle between hand-overs
   int                     grant_pct;
   bit                     grant_hold;
+  bit                     hold_at                                                [int];
   int                     rounds_seen;
   int                     busy_seen;
   bit                     held_q;
@@ -265,7 +268,8 @@ module tb_lsu_smem;
       data  <= offer_q[0].data;
       trap  <= offer_q[0].trap;
     end
-    wb_gnt <= rst_n && wb_valid && !grant_hold && ($urandom_range(99) < grant_pct);
+    wb_gnt <= rst_n && wb_valid && !grant_hold && !hold_at.exists(cycle) &&
+        ($urandom_range(99) < grant_pct);
   end
 
   function automatic void check_wb(input result_t e);
@@ -415,6 +419,146 @@ module tb_lsu_smem;
            batch.size() + extra_rounds + 1
            ));
     end
+  endtask
+
+  // GRANT HELD BY THE WRITEBACK PORT
+  // On the Small build one LSU writeback register serves the partition, and the collector leaves
+  // it full for a cycle when a writeback of another pipe takes the bank. The grant is then held
+  // for single cycles. The model steps the waiting, round, data, gather and result registers of
+  // one-round instructions by the stated rules, with the same held cycles.
+  int model_handover[$];
+  int model_grant   [$];
+  int model_busy;
+  int model_held_mid;  // held presentations with two or more instructions behind them
+  int model_held_tail;
+
+  task automatic model_held_stream(input int n, input int first);
+    int next_in;
+    int wait_id;
+    int round_id;
+    int data_id;
+    int gather_id;
+    int result_id;
+
+    model_handover.delete();
+    model_grant.delete();
+    for (int i = 0; i < n; i++) model_grant.push_back(-1);
+    model_rounds    = 0;
+    model_busy      = 0;
+    model_held_mid  = 0;
+    model_held_tail = 0;
+    next_in         = 0;
+    wait_id         = -1;
+    round_id        = -1;
+    data_id         = -1;
+    gather_id       = -1;
+    result_id       = -1;
+    for (int t = first; model_grant[n-1] < 0; t++) begin
+      bit start;
+      bit stall;
+      bit round;
+      bit round_free;
+      bit take_wait;
+      bit take_input;
+      bit grant;
+      int shown;
+      int next_result;
+      int next_gather;
+
+      if (t > first + DRAIN_LIMIT) begin
+        fail("held-grant model does not finish");
+        return;
+      end
+      if ((wait_id >= 0) || (round_id >= 0) || (data_id >= 0) || (gather_id >= 0) ||
+          (result_id >= 0))
+        model_busy++;
+
+      start = (next_in < n) && (wait_id < 0);
+      stall = (gather_id >= 0) || ((result_id >= 0) && (data_id >= 0));
+      round = (round_id >= 0) && !stall;
+      if (result_id >= 0) shown = result_id;
+      else if (gather_id >= 0) shown = gather_id;
+      else shown = data_id;
+      grant = (shown >= 0) && !hold_at.exists(t);
+      if (grant) model_grant[shown] = t;
+      if ((shown >= 0) && !grant) begin
+        if (shown < n - 2) model_held_mid++;
+        else model_held_tail++;
+      end
+      if (round) model_rounds++;
+      if (start) model_handover.push_back(t);
+
+      next_result = result_id;
+      next_gather = gather_id;
+      if (result_id >= 0) begin
+        if (data_id >= 0) next_gather = data_id;
+        if (grant) next_result = -1;
+      end else if (gather_id >= 0) begin
+        if (grant) next_gather = -1;
+      end else if ((data_id >= 0) && !grant) begin
+        next_result = data_id;
+      end
+      result_id  = next_result;
+      gather_id  = next_gather;
+      data_id    = round ? round_id : -1;
+      round_free = (round_id < 0) || round;
+      take_wait  = (wait_id >= 0) && round_free;
+      take_input = start && round_free && (wait_id < 0);
+      if (take_wait) round_id = wait_id;
+      else if (take_input) round_id = next_in;
+      else if (round) round_id = -1;
+      if (start && !take_input) wait_id = next_in;
+      else if (take_wait) wait_id = -1;
+      if (start) next_in++;
+    end
+  endtask
+
+  task automatic run_held(input string name, input req_t batch[$], input bit isolated);
+    int n;
+    int span;
+
+    n = batch.size();
+    clear_counts();
+    gap_pct   = 0;
+    grant_pct = 100;
+    foreach (batch[i]) offer_q.push_back(batch[i]);
+    drain();
+    model_held_stream(n, handover_at[0]);
+    for (int i = 0; i < n; i++) begin
+      if (handover_at[i] != model_handover[i])
+        fail($sformatf(
+             "%s: instruction %0d handed over in %0d, expected %0d",
+             name,
+             i,
+             handover_at[i],
+             model_handover[i]
+             ));
+      if (granted_at[i] != model_grant[i])
+        fail($sformatf(
+             "%s: instruction %0d written back in %0d, expected %0d",
+             name,
+             i,
+             granted_at[i],
+             model_grant[i]
+             ));
+    end
+    if (rounds_seen != model_rounds)
+      fail($sformatf("%s: %0d rounds counted, expected %0d", name, rounds_seen, model_rounds));
+    if (busy_seen != model_busy)
+      fail($sformatf("%s: %0d busy cycles counted, expected %0d", name, busy_seen, model_busy));
+    span = granted_at[n-1] - handover_at[0];
+    $display("%s: %0d instructions, %0d held presentations, writeback span %0d cycles", name, n,
+             model_held_mid + model_held_tail, span);
+    // Directly from the stated cost: two cycles for each isolated hold with rounds still to go,
+    // and one for a hold of either of the last two writebacks, which leaves no round behind.
+    if (isolated && (span != n + 1 + 2 * model_held_mid + model_held_tail))
+      fail($sformatf(
+           "%s: span %0d, expected %0d",
+           name,
+           span,
+           n + 1 + 2 * model_held_mid + model_held_tail
+           ));
+    hold_at.delete();
   endtask
 
   // Lanes in distinct banks, random rows
@@ -605,6 +749,27 @@ module tb_lsu_smem;
     foreach (batch[i]) offer_q.push_back(batch[i]);
     drain();
     check_timing("read-modify-write mix", batch);
+
+    // Conflict-free stream with the grant held for single cycles, as the Small LSU holds it
+    batch.delete();
+    for (int i = 0; i < HOLD_STREAM; i++) begin
+      req_t r;
+
+      r      = make_req((i % 4 == 1) ? MEM_STORE : MEM_LOAD, SIZE_WORD, 1'b0, AMO_ADD, '1);
+      r.addr = spread_addr(4);
+      batch.push_back(r);
+    end
+    @(negedge clk);
+    for (int t = cycle; t < cycle + 4 * HOLD_STREAM; t++) begin
+      if ((t - cycle) % HOLD_PERIOD == 3) hold_at[t] = 1'b1;
+    end
+    run_held("isolated grant holds", batch, 1'b1);
+
+    @(negedge clk);
+    for (int t = cycle; t < cycle + 4 * HOLD_STREAM; t++) begin
+      if ($urandom_range(99) < 25) hold_at[t] = 1'b1;
+    end
+    run_held("random grant holds", batch, 1'b0);
 
     // Writeback grant held off with instructions waiting
     $display("grant held for %0d cycles", HOLD_CYCLES);
