@@ -124,7 +124,7 @@ non-zero, with no other warp able to raise it.
 The harness times a retirement by the cycle in which the collector takes the final writeback.
 That is the cycle of the bank write, which the collector checker asserts (``a_write_at_take``),
 and the harness fails a trap report that comes before a retirement it can time to the cycle. On
-the Small build, CTA 15 of both sweeps retires the ECALL and the split load in one cycle, and
+both builds, CTA 15 of both sweeps retires the ECALL and the split load in one cycle, and
 CTAs 17 and 18 retire the ECALL a cycle before the load. The report names warp 1 in all three
 CTAs of ``trap_early_ecall``, and warp 2, then warp 3 twice in ``trap_early_ecall_above``. The
 sweeps do not check that they reach these cycles, which the retire trace shows.
