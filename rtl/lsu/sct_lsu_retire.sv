@@ -315,7 +315,7 @@ module sct_lsu_retire
 
   // WRITEBACK ARBITRATION
   logic [SOURCES-1:0] wb_gnt;
-  logic [SOURCES-1:0] part_pick [NUM_PARTITIONS];
+  logic [SOURCES-1:0] part_pick[NUM_PARTITIONS];
   logic [SOURCES-1:0] trap_want;
   logic [SOURCES-1:0] trap_gnt;
   logic [NUM_PARTITIONS-1:0] trap_wait;  // a trapping writeback not taken in this cycle
@@ -333,6 +333,8 @@ module sct_lsu_retire
     lsu_wb_t                       load_value;
 
     assign out_free = !out_valid_q || wb[p].ready;
+    assign trap_wait[p] = out_valid_q && out_trap_q && !wb[p].ready;
+    assign trap_retire[p] = out_valid_q && out_trap_q && wb[p].ready;
 
     // Round-robin from turn_q, so a stream of line writebacks cannot hold off a retirement.
     always_comb begin
@@ -385,9 +387,7 @@ module sct_lsu_retire
       if (load) out_q <= load_value;
     end
 
-    assign part_pick[p]   = pick;
-    assign trap_wait[p]   = out_valid_q && out_trap_q && !wb[p].ready;
-    assign trap_retire[p] = out_valid_q && out_trap_q && wb[p].ready;
+    assign part_pick[p]  = pick;
 
     assign wb[p].valid   = out_valid_q;
     assign wb[p].warp    = out_q.warp;
