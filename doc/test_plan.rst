@@ -109,11 +109,13 @@ non-zero, with no other warp able to raise it.
        equals the model's count of rounds and the busy counter lies between the rounds and the
        cycles
      - ``smem_stream``, ``smem_stream_large``
-   * - Conflict-free shared loads and word stores with the writeback grant held for single
-       cycles, as the Small LSU's one writeback register holds it, every seventh cycle and at
-       random. Hand-over, writeback, round and busy cycles are compared with a model of the
-       result register's rules, and the span with two cycles per isolated hold
-     - shared-memory unit testbench (``isolated grant holds``, ``random grant holds``)
+   * - Shared loads and word stores with the writeback grant held for single cycles, as the
+       Small LSU's one writeback register holds it, every seventh cycle and at random, without
+       conflicts and with two- and three-way conflicts. Hand-over, writeback, round and busy
+       cycles are compared with a model of the result register's rules, and the span with two
+       cycles per isolated hold
+     - shared-memory unit testbench (``isolated grant holds``, ``random grant holds``,
+       ``conflicts with grant holds``)
    * - Shared stores and atomics of different warps to one word, in any order the specification
        allows
      - ``smem_race``, ``smem_race_large``, and every kernel with shared accesses

@@ -251,6 +251,7 @@ module tb_lsu_smem;
   int                     grant_pct;
   bit                     grant_hold;
   bit                     hold_at                                                [int];
+  bit                     held_now;
   int                     rounds_seen;
   int                     busy_seen;
   bit                     held_q;
@@ -268,8 +269,8 @@ module tb_lsu_smem;
       data  <= offer_q[0].data;
       trap  <= offer_q[0].trap;
     end
-    wb_gnt <= rst_n && wb_valid && !grant_hold && !hold_at.exists(cycle) &&
-        ($urandom_range(99) < grant_pct);
+    held_now = hold_at.exists(cycle);
+    wb_gnt <= rst_n && wb_valid && !grant_hold && !held_now && ($urandom_range(99) < grant_pct);
   end
 
   function automatic void check_wb(input result_t e);
@@ -424,22 +425,47 @@ module tb_lsu_smem;
   // GRANT HELD BY THE WRITEBACK PORT
   // On the Small build one LSU writeback register serves the partition, and the collector leaves
   // it full for a cycle when a writeback of another pipe takes the bank. The grant is then held
-  // for single cycles. The model steps the waiting, round, data, gather and result registers of
-  // one-round instructions by the stated rules, with the same held cycles.
+  // for single cycles. The model steps the waiting, round, data, gather and result registers by
+  // the stated rules, with the same held cycles, for loads and word stores, whose rounds are the
+  // most distinct words of one bank.
+  function automatic int rounds_needed(input req_t r);
+    int worst;
+
+    worst = 0;
+    for (int b = 0; b < 32; b++) begin
+      int words[$];
+
+      for (int l = 0; l < WARP_SIZE; l++) begin
+        bit seen;
+
+        if (!r.lanes[l] || (r.addr[l][6:2] != 5'(b))) continue;
+        seen = 0;
+        foreach (words[j]) if (words[j] == int'(r.addr[l] >> 2)) seen = 1;
+        if (!seen) words.push_back(int'(r.addr[l] >> 2));
+      end
+      if (words.size() > worst) worst = words.size();
+    end
+    return worst;
+  endfunction
+
   int model_handover[$];
   int model_grant   [$];
   int model_busy;
   int model_held_mid;  // held presentations with two or more instructions behind them
   int model_held_tail;
 
-  task automatic model_held_stream(input int n, input int first);
+  task automatic model_held_stream(input int need[$], input int first);
+    int n;
     int next_in;
     int wait_id;
     int round_id;
+    int round_left;
     int data_id;
+    bit data_last;
     int gather_id;
     int result_id;
 
+    n = need.size();
     model_handover.delete();
     model_grant.delete();
     for (int i = 0; i < n; i++) model_grant.push_back(-1);
@@ -450,13 +476,16 @@ module tb_lsu_smem;
     next_in         = 0;
     wait_id         = -1;
     round_id        = -1;
+    round_left      = 0;
     data_id         = -1;
+    data_last       = 0;
     gather_id       = -1;
     result_id       = -1;
     for (int t = first; model_grant[n-1] < 0; t++) begin
       bit start;
       bit stall;
       bit round;
+      bit last;
       bit round_free;
       bit take_wait;
       bit take_input;
@@ -474,11 +503,13 @@ module tb_lsu_smem;
         model_busy++;
 
       start = (next_in < n) && (wait_id < 0);
-      stall = (gather_id >= 0) || ((result_id >= 0) && (data_id >= 0));
+      stall = (gather_id >= 0) || ((result_id >= 0) && (data_id >= 0) && data_last);
       round = (round_id >= 0) && !stall;
+      last  = round && (round_left == 1);
       if (result_id >= 0) shown = result_id;
       else if (gather_id >= 0) shown = gather_id;
-      else shown = data_id;
+      else if (data_last) shown = data_id;
+      else shown = -1;
       grant = (shown >= 0) && !hold_at.exists(t);
       if (grant) model_grant[shown] = t;
       if ((shown >= 0) && !grant) begin
@@ -491,22 +522,30 @@ module tb_lsu_smem;
       next_result = result_id;
       next_gather = gather_id;
       if (result_id >= 0) begin
-        if (data_id >= 0) next_gather = data_id;
+        if (data_last) next_gather = data_id;
         if (grant) next_result = -1;
       end else if (gather_id >= 0) begin
         if (grant) next_gather = -1;
-      end else if ((data_id >= 0) && !grant) begin
+      end else if (data_last && !grant) begin
         next_result = data_id;
       end
       result_id  = next_result;
       gather_id  = next_gather;
       data_id    = round ? round_id : -1;
-      round_free = (round_id < 0) || round;
+      data_last  = last;
+      round_free = (round_id < 0) || last;
       take_wait  = (wait_id >= 0) && round_free;
       take_input = start && round_free && (wait_id < 0);
-      if (take_wait) round_id = wait_id;
-      else if (take_input) round_id = next_in;
-      else if (round) round_id = -1;
+      if (round) round_left--;
+      if (take_wait) begin
+        round_id   = wait_id;
+        round_left = need[wait_id];
+      end else if (take_input) begin
+        round_id   = next_in;
+        round_left = need[next_in];
+      end else if (last) begin
+        round_id = -1;
+      end
       if (start && !take_input) wait_id = next_in;
       else if (take_wait) wait_id = -1;
       if (start) next_in++;
@@ -516,14 +555,16 @@ module tb_lsu_smem;
   task automatic run_held(input string name, input req_t batch[$], input bit isolated);
     int n;
     int span;
+    int need [$];
 
     n = batch.size();
+    foreach (batch[i]) need.push_back(rounds_needed(batch[i]));
     clear_counts();
     gap_pct   = 0;
     grant_pct = 100;
     foreach (batch[i]) offer_q.push_back(batch[i]);
     drain();
-    model_held_stream(n, handover_at[0]);
+    model_held_stream(need, handover_at[0]);
     for (int i = 0; i < n; i++) begin
       if (handover_at[i] != model_handover[i])
         fail($sformatf(
@@ -553,11 +594,7 @@ module tb_lsu_smem;
     // and one for a hold of either of the last two writebacks, which leaves no round behind.
     if (isolated && (span != n + 1 + 2 * model_held_mid + model_held_tail))
       fail($sformatf(
-           "%s: span %0d, expected %0d",
-           name,
-           span,
-           n + 1 + 2 * model_held_mid + model_held_tail
-           ));
+           "%s: span %0d, expected %0d", name, span, n + 1 + 2 * model_held_mid + model_held_tail));
     hold_at.delete();
   endtask
 
@@ -770,6 +807,23 @@ module tb_lsu_smem;
       if ($urandom_range(99) < 25) hold_at[t] = 1'b1;
     end
     run_held("random grant holds", batch, 1'b0);
+
+    // The same with two- and three-way conflicts, so that the result register is full beside
+    // rounds that are not the last
+    batch.delete();
+    for (int i = 0; i < HOLD_STREAM; i++) begin
+      req_t r;
+
+      r      = make_req((i % 4 == 1) ? MEM_STORE : MEM_LOAD, SIZE_WORD, 1'b0, AMO_ADD, '1);
+      r.addr = spread_addr(4);
+      for (int k = 1; k <= i % 3; k++) r.addr[k] = r.addr[0] ^ 32'(k << 7);
+      batch.push_back(r);
+    end
+    @(negedge clk);
+    for (int t = cycle; t < cycle + 6 * HOLD_STREAM; t++) begin
+      if ($urandom_range(99) < 25) hold_at[t] = 1'b1;
+    end
+    run_held("conflicts with grant holds", batch, 1'b0);
 
     // Writeback grant held off with instructions waiting
     $display("grant held for %0d cycles", HOLD_CYCLES);
