@@ -812,7 +812,7 @@ Result register
   rounds: the held instruction waits in the result register for one cycle and the next one in
   the gather register for another. A hold of either of the last two writebacks of a stream
   costs one cycle. On the Small build the grant is held this way whenever the collector leaves
-  the LSU's single writeback register full for a cycle.
+  the LSU's single writeback register full for a cycle, or another source of the LSU takes it.
 - A shared or atomic instruction writes back once with all its lanes (``whole`` set). A store
   writes back with no lanes and retires when written: its last write is done in its last round
   or, for a sub-word store, in D, which is no later than the cycle its writeback is presented.
