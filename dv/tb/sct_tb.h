@@ -40,6 +40,7 @@ struct Options {
   int latency_sweep = 0;         // k-th read, write and atomic wait k mod this many cycles more
   bool one_read_per_line = false;  // fail on a second data-cache read of a line with one outstanding
   bool ports_only = false;       // no probe events: the model runs alone, checked at the ports
+  bool axi_stats = false;        // print read-channel timing per ARID at the end
 };
 
 // Failures collected over the run; the first few are printed as they happen.
@@ -71,6 +72,16 @@ class History {
 struct AxiPins;
 struct AtomPins;
 
+// Count, sum and range of a cycle count.
+struct CycleStats {
+  uint64_t count = 0;
+  uint64_t sum = 0;
+  uint64_t min = ~0ull;
+  uint64_t max = 0;
+  void add(uint64_t value);
+  double mean() const { return count == 0 ? 0.0 : static_cast<double>(sum) / static_cast<double>(count); }
+};
+
 // The L2 and memory behind the AXI master.
 class AxiSlave {
  public:
@@ -89,6 +100,9 @@ class AxiSlave {
   uint64_t first_read_beat = 0;
   uint64_t last_read_beat = 0;
   uint64_t events = 0;
+  // R beats in the cycles from first + span / 10 to last - span / 10; returns that window in cycles.
+  uint64_t middle_read_beats(uint64_t& beats) const;
+  void print_read_stats() const;
   int outstanding() const { return static_cast<int>(reads_.size() + writes_.size() + responses_.size()); }
 
  private:
@@ -97,9 +111,11 @@ class AxiSlave {
     uint32_t addr;
     std::array<uint8_t, 128> data;
     std::array<uint8_t, 4> resp;
+    uint64_t accepted;
     uint64_t ready;
     int beat;
   };
+  static constexpr uint32_t kReadIds = 36;
   struct WriteBeat {
     std::array<uint8_t, 32> data;
     uint32_t strb;
@@ -155,6 +171,16 @@ class AxiSlave {
   uint32_t aw_last_addr_ = 0;
   bool w_pending_ = false;
   uint32_t w_last_strb_ = 0;
+  // read-channel timing
+  std::vector<uint64_t> beat_cycles_;
+  std::array<uint64_t, kReadIds> last_ar_{};
+  std::array<uint64_t, kReadIds> last_rlast_{};
+  std::array<CycleStats, kReadIds> round_by_id_{};
+  std::array<CycleStats, kReadIds> gap_by_id_{};
+  CycleStats round_;
+  CycleStats gap_;
+  CycleStats ar_to_rlast_;
+  std::map<uint64_t, uint64_t> gap_histogram_;
 };
 
 // Performed atomic, in the order the L2 received it.

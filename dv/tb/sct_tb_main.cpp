@@ -986,15 +986,22 @@ void Testbench::final_checks() {
   }
   for (const CfgRecord& r : image_.perf) {
     if (r.type == CFG_PERF_COPY) {
+      // The target holds for the whole run. The middle 80% leaves out the ramp and the drain.
       uint64_t span = axi_->last_read_beat - axi_->first_read_beat + 1;
       double rate = axi_->read_beats == 0 ? 0.0 : 32.0 * static_cast<double>(axi_->read_beats) / static_cast<double>(span);
-      std::printf("perf: AXI read data %.2f bytes per cycle over %llu cycles = %.1f%% of 32 (target %.1f%%)\n", rate,
-                  static_cast<unsigned long long>(span), 100.0 * rate / 32.0, r.arg[0] / 10.0);
+      uint64_t middle_beats = 0;
+      uint64_t middle = axi_->middle_read_beats(middle_beats);
+      double middle_rate = middle == 0 ? 0.0 : 32.0 * static_cast<double>(middle_beats) / static_cast<double>(middle);
+      std::printf("perf: AXI read data %.2f bytes per cycle over %llu cycles = %.1f%% of 32 (target %.1f%%), "
+                  "middle 80%% %.1f%% (%llu beats in %llu cycles)\n", rate, static_cast<unsigned long long>(span),
+                  100.0 * rate / 32.0, r.arg[0] / 10.0, 100.0 * middle_rate / 32.0,
+                  static_cast<unsigned long long>(middle_beats), static_cast<unsigned long long>(middle));
       if (rate / 32.0 * 1000.0 < r.arg[0]) report_.fail(cycle_, "copy bandwidth below the target");
     } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_ALU || r.type == CFG_PERF_SMEM) && !perf_window_done_) {
       report_.fail(cycle_, "the measurement window never opened and closed");
     }
   }
+  if (opt_.axi_stats) axi_->print_read_stats();
   if (opt_.ports_only) {
     uint64_t retired = 0;
     for (const Warp& w : model_->warps) retired += w.retired;
@@ -1108,6 +1115,7 @@ bool parse(int argc, char** argv, Options& opt) {
     else if (arg == "--lat-sweep") opt.latency_sweep = std::stoi(value());
     else if (arg == "--one-read-per-line") opt.one_read_per_line = true;
     else if (arg == "--ports-only") opt.ports_only = true;
+    else if (arg == "--axi-stats") opt.axi_stats = true;
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {
       std::printf("unknown option %s\n", arg.c_str());

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -48,6 +49,14 @@ bool History::held(uint32_t word, uint32_t value) const {
   return false;
 }
 
+// CYCLE STATISTICS
+void CycleStats::add(uint64_t value) {
+  count++;
+  sum += value;
+  min = std::min(min, value);
+  max = std::max(max, value);
+}
+
 // AXI SLAVE
 AxiSlave::AxiSlave(Memory& memory, const Options& options, const KernelImage& image, Report& report,
                    History& history, std::mt19937_64& rng)
@@ -70,6 +79,62 @@ void AxiSlave::reset() {
   for (Poke& poke : pokes_) poke.armed = true;
   read_beats = write_beats = 0;
   first_read_beat = last_read_beat = 0;
+  beat_cycles_.clear();
+  last_ar_.fill(0);
+  last_rlast_.fill(0);
+  round_by_id_.fill(CycleStats{});
+  gap_by_id_.fill(CycleStats{});
+  round_ = gap_ = ar_to_rlast_ = CycleStats{};
+  gap_histogram_.clear();
+}
+
+uint64_t AxiSlave::middle_read_beats(uint64_t& beats) const {
+  beats = 0;
+  if (beat_cycles_.empty()) return 0;
+  uint64_t span = last_read_beat - first_read_beat + 1;
+  uint64_t low = first_read_beat + span / 10;
+  uint64_t high = last_read_beat - span / 10;
+  for (uint64_t cycle : beat_cycles_) beats += cycle >= low && cycle <= high;
+  return high - low + 1;
+}
+
+// Rounds and gaps are taken on one ARID: AR to the next AR, and last beat to the next AR. The
+// totals cover the data-cache IDs (the MSHRs) alone.
+void AxiSlave::print_read_stats() const {
+  auto line = [](const char* what, const CycleStats& stats) {
+    std::printf("axi: %s: %llu, mean %.1f, min %llu, max %llu cycles\n", what,
+                static_cast<unsigned long long>(stats.count), stats.mean(),
+                static_cast<unsigned long long>(stats.count ? stats.min : 0),
+                static_cast<unsigned long long>(stats.max));
+  };
+  uint64_t span = beat_cycles_.empty() ? 0 : last_read_beat - first_read_beat + 1;
+  std::printf("axi: R beats %llu in %llu cycles from the first to the last, R channel busy %.1f%% of them\n",
+              static_cast<unsigned long long>(read_beats), static_cast<unsigned long long>(span),
+              span == 0 ? 0.0 : 100.0 * static_cast<double>(read_beats) / static_cast<double>(span));
+  line("MSHR rounds (AR to next AR on one ARID 0 to 31)", round_);
+  line("reads, AR to last beat (ARID 0 to 31)", ar_to_rlast_);
+  line("last beat to next AR on one ARID 0 to 31", gap_);
+  std::string histogram;
+  uint64_t above = 0;
+  for (const auto& [gap, count] : gap_histogram_) {
+    if (gap > 16) {
+      above += count;
+      continue;
+    }
+    histogram += " " + std::to_string(gap) + ":" + std::to_string(count);
+  }
+  std::printf("axi: last beat to next AR, cycles:count%s >16:%llu\n", histogram.c_str(),
+              static_cast<unsigned long long>(above));
+  for (uint32_t id = 0; id < kReadIds; id++) {
+    const CycleStats& round = round_by_id_[id];
+    const CycleStats& gap = gap_by_id_[id];
+    if (round.count == 0 && gap.count == 0) continue;
+    std::printf("axi: ARID %2u: %llu rounds mean %.1f min %llu max %llu, last beat to AR mean %.1f min %llu max %llu\n",
+                id, static_cast<unsigned long long>(round.count), round.mean(),
+                static_cast<unsigned long long>(round.count ? round.min : 0), static_cast<unsigned long long>(round.max),
+                gap.mean(), static_cast<unsigned long long>(gap.count ? gap.min : 0),
+                static_cast<unsigned long long>(gap.max));
+  }
 }
 
 uint64_t AxiSlave::latency(int base, uint64_t& serial) {
@@ -182,6 +247,24 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
       for (const AddrRange& range : read_errors_)
         if (range.overlaps(read.addr + 32u * static_cast<uint32_t>(beat), 32)) read.resp[static_cast<size_t>(beat)] = static_cast<uint8_t>(range.resp);
     }
+    if (pins.ar_id < kReadIds) {
+      uint32_t id = pins.ar_id;
+      bool mshr = id < 32;
+      if (last_ar_[id] != 0) {
+        round_by_id_[id].add(cycle - last_ar_[id]);
+        if (mshr) round_.add(cycle - last_ar_[id]);
+      }
+      if (last_rlast_[id] != 0) {
+        uint64_t gap = cycle - last_rlast_[id];
+        gap_by_id_[id].add(gap);
+        if (mshr) {
+          gap_.add(gap);
+          gap_histogram_[gap]++;
+        }
+      }
+      last_ar_[id] = cycle;
+    }
+    read.accepted = cycle;
     read.ready = cycle + latency(options_.read_latency, read_serial_);
     read.beat = 0;
     reads_.push_back(read);
@@ -242,10 +325,13 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
       read_beats++;
       if (first_read_beat == 0) first_read_beat = cycle;
       last_read_beat = cycle;
+      beat_cycles_.push_back(cycle);
       read.beat++;
       if (read.beat == 4 && options_.trace)
         std::printf("%8llu rlast id %u addr %08x\n", static_cast<unsigned long long>(cycle), read.id, read.addr);
       if (read.beat == 4) {
+        if (read.id < kReadIds) last_rlast_[read.id] = cycle;
+        if (read.id < 32) ar_to_rlast_.add(cycle - read.accepted);
         reads_.erase(reads_.begin() + current_);
         current_ = -1;
       }
