@@ -503,3 +503,56 @@ Each kernel was seen to fail when a copy of the harness's AXI slave flipped one 
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered
 line (``mshr_churn``), and when one of its own expectations (a trap cause, REPLAY_WTRACK or a
 replay count) was changed.
+
+Copy bandwidth
+--------------
+
+The copy kernels move 1 MB per build at a read latency of 128 cycles: one CTA of 256 threads on
+the Small build and four such CTAs of 256 KB each on the Large build. ``copy`` keeps two batches
+of four loads in flight per warp, and ``copy_pipelined`` rotates six loads over six registers.
+The harness counts the R beats accepted at the AXI port (instruction refills included) from the
+first beat to the last. The target of 90% of 32 bytes per cycle applies to that whole window,
+and the test fails below it. Beside it the harness gives the rate over the middle 80% of the
+window: the beats accepted in the cycles from F + S/10 to L - S/10, where F and L are the cycles
+of the first and last beat and S = L - F + 1, divided by the cycles of that range.
+
+With ``--axi-stats``, which the copy test lines set, the harness also prints what it sees on the
+read channel:
+
+- the MSHR round, from an AR to the next AR on the same ARID (mean, minimum, maximum);
+- the cycles from the last beat of a read to the next AR on the same ARID, as a histogram of 1 to
+  16 cycles and more, and per ARID;
+- the cycles from each AR to its last beat;
+- the share of cycles of the window with an R beat.
+
+These figures cover ARID 0 to 31 (the data-cache refills). The refusal and replay counters of
+every run are read over APB at the end and printed on the ``counters`` lines of the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Whole window
+     - Middle 80%
+     - Mean MSHR round
+   * - ``copy`` (Small)
+     - 80.3%
+     - 87.5%
+     - 143.0 cycles
+   * - ``copy_pipelined`` (Small)
+     - 85.0%
+     - 89.6%
+     - 143.8 cycles
+   * - ``copy_large`` (Large)
+     - 90.4%
+     - 92.4%
+     - 139.6 cycles
+   * - ``copy_pipelined_large`` (Large)
+     - 90.6%
+     - 92.7%
+     - 138.8 cycles
+
+The figures come from the top-level test runner on the current RTL (``make top`` test lines,
+run alone). Every read took at least 131 cycles from AR to its last beat, and the next AR on the
+same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no round was
+shorter than 137 cycles. A round of 142 cycles is the longest that keeps 32 MSHRs at 90%.

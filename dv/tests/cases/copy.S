@@ -1,12 +1,15 @@
 #include "sct.inc"
 
-// Coalesced copy of 128 KB per CTA. Each warp keeps two batches of four lines in flight: the
-// loads of the next batch are issued before the stores of the current one wait for their data.
+// Coalesced copy of 1 MB in all, by one CTA unless the including kernel asks for more. Each warp
+// keeps two batches of four lines in flight: the loads of the next batch are issued before the
+// stores of the current one wait for their data.
 #ifndef COPY_CTAS
 #define COPY_CTAS 1
 #endif
+#ifndef COPY_BYTES
+#define COPY_BYTES 1048576
+#endif
 #define COPY_THREADS 256
-#define COPY_BYTES 131072
 #define STEP (COPY_THREADS * 4)
 
   .macro load_batch base, r0, r1, r2, r3

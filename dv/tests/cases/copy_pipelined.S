@@ -1,25 +1,39 @@
 #include "sct.inc"
 
-// Coalesced copy of 128 KB per CTA with six loads in flight per warp, one for each entry of the
+// Coalesced copy of 1 MB in all with six loads in flight per warp, one for each entry of the
 // warp's scoreboard. The six registers rotate: each is stored and then loaded with the line six
-// ahead, so a store waits only for the oldest load.
+// ahead, so a store waits only for the oldest load. The lines left over after the whole rounds
+// are moved by the first registers of the rotation in the tail.
 #ifndef COPY_CTAS
 #define COPY_CTAS 1
 #endif
+#ifndef COPY_BYTES
+#define COPY_BYTES 1048576
+#endif
 #define COPY_THREADS 256
-#define COPY_BYTES 131072
 #define STEP (COPY_THREADS * 4)
 #define LINES (COPY_BYTES / STEP)
 #define DEPTH 6
-#define ROUNDS ((LINES - DEPTH - 2) / DEPTH)
-
-  .if LINES - DEPTH - 2 - ROUNDS * DEPTH
-  .error "the loop and its two-line tail must cover every line"
-  .endif
+#define TAIL ((LINES - DEPTH) % DEPTH)
+#define ROUNDS ((LINES - DEPTH - TAIL) / DEPTH)
 
   .macro move_line data, store_base, store_offset, load_base, load_offset
   sw \data, \store_offset(\store_base)
   lw \data, \load_offset(\load_base)
+  .endm
+
+  .macro tail_line index, data, store_base, offset, load_base
+  .if TAIL > \index
+  move_line \data, \store_base, \offset, \load_base, \offset
+  .else
+  sw \data, \offset(\store_base)
+  .endif
+  .endm
+
+  .macro tail_store index, data, base, offset
+  .if TAIL > \index
+  sw \data, \offset(\base)
+  .endif
   .endm
 
   .section .text.kernel
@@ -68,16 +82,20 @@ kernel:
   add t2, t2, a5
   bne s0, t1, 1b
 
-  // Last two loads and the drain
-  move_line a1, t0, -2 * STEP, s0, -2 * STEP
-  move_line a2, t0, -1 * STEP, s0, -1 * STEP
-  sw a3, 0(t0)
-  sw a4, -2 * STEP(t2)
-  sw ra, -1 * STEP(t2)
+  // Tail loads and the drain
+  tail_line 0, a1, t0, -2 * STEP, s0
+  tail_line 1, a2, t0, -1 * STEP, s0
+  tail_line 2, a3, t0, 0, s0
+  tail_line 3, a4, t2, -2 * STEP, s1
+  tail_line 4, ra, t2, -1 * STEP, s1
   sw sp, 0(t2)
   add t0, t0, a5
-  sw a1, -2 * STEP(t0)
-  sw a2, -1 * STEP(t0)
+  add t2, t2, a5
+  tail_store 0, a1, t0, -2 * STEP
+  tail_store 1, a2, t0, -1 * STEP
+  tail_store 2, a3, t0, 0
+  tail_store 3, a4, t2, -2 * STEP
+  tail_store 4, ra, t2, -1 * STEP
   exit
 
   .bss

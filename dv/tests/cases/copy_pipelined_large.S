@@ -1,2 +1,3 @@
 #define COPY_CTAS 4
+#define COPY_BYTES 262144
 #include "copy_pipelined.S"
