@@ -468,6 +468,9 @@ void AtomSlave::sample(const AtomPins& pins, uint64_t cycle, bool in_reset) {
     uint64_t ready = cycle + static_cast<uint64_t>(options_.atomic_latency) + extra;
     if (!responses_.empty() && responses_.back().ready > ready) ready = responses_.back().ready;
     responses_.push_back(Response{event.response, event.error, ready});
+    if (options_.trace)
+      std::printf("%8llu atom  id %u op %u addr %08x\n", static_cast<unsigned long long>(cycle), event.id, event.op,
+                  event.addr);
     if (on_atomic) on_atomic(event);
   }
   if (rsp_valid_) {
@@ -475,6 +478,7 @@ void AtomSlave::sample(const AtomPins& pins, uint64_t cycle, bool in_reset) {
       report_.fail(cycle, "atomic response not accepted: the core keeps rsp_ready high");
     } else {
       events++;
+      if (options_.trace) std::printf("%8llu atomr\n", static_cast<unsigned long long>(cycle));
       responses_.pop_front();
     }
   }
