@@ -556,3 +556,61 @@ The figures come from the top-level test runner on the current RTL (``make top``
 run alone). Every read took at least 131 cycles from AR to its last beat, and the next AR on the
 same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no round was
 shorter than 137 cycles. A round of 142 cycles is the longest that keeps 32 MSHRs at 90%.
+
+Fill slots and line order
+-------------------------
+
+With fill slots, a load miss frees its MSHR at the last beat and leaves its line in a fill slot
+until every answer it owes is written back (design review DR-80 and DR-81). These kernels put a
+store or an atomic of one thread on a line while another warp's refill of that line is in flight or
+still owes answers, and the same thread then loads the word back. Every load result is compared
+with the reference model, and the kernel also checks each reloaded word and the final value of word
+0 of every line against the value it wrote. The filler warps load the line three times each (in
+``atomic_after_miss`` only when the miss comes first) and run FMAs, multiplies and cached loads
+into registers of every bank between the refill and its answers, so that the refill owes up to
+about twenty answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - DR-80, a store meets a line whose fill slot has installed it and still owes answers.
+       Warp 0 and the fillers load words 1 to 31 of line L, and lane 0 of warp 2 stores to word 0
+       of L and loads it back, in 48 rounds of three kinds: after 0 to 3 loop turns, right behind
+       its own load of word 1 of L (refused for order and replayed at the MSHR free), and as soon
+       as that load is answered
+     - ``fill_store_reload`` (read latency 128 and 300, Small), ``fill_store_reload_large``
+       (16 warps, the same latencies)
+   * - DR-81, an atomic and a refill of one line. Warp 0 misses on L and lane 0 of warp 2 runs
+       an amoadd.w on word 0 of L and reloads it, or the amoadd.w comes first and the miss
+       follows while it is in flight. The reload issues right behind the atomic or waits for its
+       response. 48 rounds, the second side delayed by one loop turn more every fourth round
+     - ``atomic_after_miss`` (read and atomic latency 60 and 100), ``atomic_after_miss_mid``
+       (128 and 40, atomic port ready half the time), ``atomic_after_miss_slow`` (300 and 200,
+       ready half the time), ``atomic_after_miss_held`` (100 and 60, ready 3% of the time), on
+       the Small build; ``atomic_after_miss_large``, ``atomic_after_miss_slow_large`` and
+       ``atomic_after_miss_held_large`` (16 warps)
+
+Neither kernel can check that it reaches the window, because fill slots are not probed. The figures
+below were taken on the RTL before the fill slots. In the retire trace of ``fill_store_reload`` on
+the Small build (read latency 128), the answers of each refill are written back from 7 to 33 cycles
+after its last beat. In 27 of the 48 rounds the store that is finally accepted issues between the
+first and the last of those answers (5, 11 and 11 rounds of the three kinds). The stores of the
+second kind issue before the last beat, are refused for order and are replayed 29 to 32 cycles
+after it (REPLAY_ORDER reads 24). No reload returned an old value.
+
+In the harness the L2 performs an atomic when it accepts the request. In the rounds of
+``atomic_after_miss`` with the miss first, the amoadd.w issues between the AR of the refill and
+its last beat in 2 rounds at read latency 60 and 16 at 300, and its request reaches the atomic
+port only after the last beat. In the rounds with the atomic first, warp 0's load issues before
+the atomic's response in 6, 10 and 5 rounds (``atomic_after_miss``, ``atomic_after_miss_slow``
+and ``atomic_after_miss_held``), and the AR of its line follows the response by 2 to 6 cycles.
+Only ``atomic_after_miss_held`` keeps the request waiting at the port long enough for the L2 to
+accept the atomic after the load has issued (4 to 97 cycles after, in 3 rounds), which is the
+order in which an AR sent at once would read the old word.
+
+Both kernels were seen to fail on scratch copies outside the repository: with the expected
+reloaded words changed, and with the reload moved ahead of the store or the atomic, so that it
+returns the old value. Each copy failed in all 48 rounds (``fill_store_reload`` at read latency
+128, ``atomic_after_miss`` at read latency 60).

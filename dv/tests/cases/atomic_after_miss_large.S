@@ -1,0 +1,2 @@
+#define THREADS 512
+#include "atomic_after_miss.S"

@@ -1,0 +1,2 @@
+#define THREADS 512
+#include "fill_store_reload.S"
