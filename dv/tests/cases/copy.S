@@ -1,8 +1,8 @@
 #include "sct.inc"
 
-// Coalesced copy of 1 MB in all, by one CTA unless the including kernel asks for more. Each warp
-// keeps two batches of four lines in flight: the loads of the next batch are issued before the
-// stores of the current one wait for their data.
+// Coalesced copy of COPY_BYTES by each of COPY_CTAS CTAs, 1 MB by one CTA unless the including
+// kernel sets them. Each warp keeps two batches of four lines in flight: the loads of the next
+// batch are issued before the stores of the current one wait for their data.
 #ifndef COPY_CTAS
 #define COPY_CTAS 1
 #endif

@@ -1,7 +1,8 @@
 #include "sct.inc"
 
-// Coalesced copy of 1 MB in all with six loads in flight per warp, one for each entry of the
-// warp's scoreboard. The six registers rotate: each is stored and then loaded with the line six
+// Coalesced copy of COPY_BYTES by each of COPY_CTAS CTAs (1 MB by one CTA unless the including
+// kernel sets them) with six loads in flight per warp, one for each entry of the warp's
+// scoreboard. The six registers rotate: each is stored and then loaded with the line six
 // ahead, so a store waits only for the oldest load. The lines left over after the whole rounds
 // are moved by the first registers of the rotation in the tail.
 #ifndef COPY_CTAS
