@@ -111,6 +111,20 @@ void AxiSlave::print_read_stats() const {
   std::printf("axi: R beats %llu in %llu cycles from the first to the last, R channel busy %.1f%% of them\n",
               static_cast<unsigned long long>(read_beats), static_cast<unsigned long long>(span),
               span == 0 ? 0.0 : 100.0 * static_cast<double>(read_beats) / static_cast<double>(span));
+  if (span >= 10) {
+    std::array<uint64_t, 10> beats{};
+    for (uint64_t cycle : beat_cycles_) beats[std::min<uint64_t>(9, (cycle - first_read_beat) * 10 / span)]++;
+    std::string tenths;
+    for (int k = 0; k < 10; k++) {
+      uint64_t start = span * static_cast<uint64_t>(k) / 10;
+      uint64_t end = span * static_cast<uint64_t>(k + 1) / 10;
+      char text[16];
+      std::snprintf(text, sizeof(text), " %.1f", 100.0 * static_cast<double>(beats[static_cast<size_t>(k)]) /
+                                                     static_cast<double>(end - start));
+      tenths += text;
+    }
+    std::printf("axi: R channel busy by tenth of the window, %%:%s\n", tenths.c_str());
+  }
   line("MSHR rounds (AR to next AR on one ARID 0 to 31)", round_);
   line("reads, AR to last beat (ARID 0 to 31)", ar_to_rlast_);
   line("last beat to next AR on one ARID 0 to 31", gap_);
