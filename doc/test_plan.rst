@@ -523,7 +523,7 @@ read channel:
 - the cycles from the last beat of a read to the next AR on the same ARID, as a histogram of 1 to
   16 cycles and more, and per ARID;
 - the cycles from each AR to its last beat;
-- the share of cycles of the window with an R beat.
+- the share of cycles with an R beat, over the window and in each tenth of it.
 
 These figures cover ARID 0 to 31 (the data-cache refills). The refusal and replay counters of
 every run are read over APB at the end and printed on the ``counters`` lines of the log.
@@ -552,10 +552,15 @@ every run are read over APB at the end and printed on the ``counters`` lines of 
      - 92.7%
      - 138.8 cycles
 
-The figures come from the top-level test runner on the current RTL (``make top`` test lines,
-run alone). Every read took at least 131 cycles from AR to its last beat, and the next AR on the
-same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no round was
-shorter than 137 cycles. A round of 142 cycles is the longest that keeps 32 MSHRs at 90%.
+The figures come from the top-level test runner (``make top`` test lines, run alone) on the RTL
+before the fill slots. Every read took at least 131 cycles from AR to its last beat, and the next
+AR on the same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no
+round was shorter than 137 cycles and 32 MSHRs could give at most 93.4%. A mean round of 142.2
+cycles is the longest that keeps them at 90%. All four runs start at 80.2% to 83.7% in the first
+tenth of the window and stay between 89.0% and 92.8% from the second to the eighth. The Small runs lose the target at the end, where the
+warps finish unevenly: ``copy`` runs at 62.8% and 19.1% in its last two tenths and
+``copy_pipelined`` at 52.5% in its last. Run once outside the test list with loose round-robin
+issue (CTRL mode 1), ``copy`` reached 91.1% and ``copy_pipelined`` 88.9% over the whole window.
 
 Fill slots and line order
 -------------------------
