@@ -507,14 +507,14 @@ replay count) was changed.
 Copy bandwidth
 --------------
 
-The copy kernels move 1 MB per build at a read latency of 128 cycles: one CTA of 256 threads on
-the Small build and four such CTAs of 256 KB each on the Large build. ``copy`` keeps two batches
-of four loads in flight per warp, and ``copy_pipelined`` rotates six loads over six registers.
-The harness counts the R beats accepted at the AXI port (instruction refills included) from the
-first beat to the last. The target of 90% of 32 bytes per cycle applies to that whole window,
-and the test fails below it. Beside it the harness gives the rate over the middle 80% of the
-window: the beats accepted in the cycles from F + S/10 to L - S/10, where F and L are the cycles
-of the first and last beat and S = L - F + 1, divided by the cycles of that range.
+The copy kernels move 1 MB per build at a read latency of 128 cycles: one CTA of 256 threads on the
+Small build and four such CTAs of 256 KB each on the Large build. ``copy`` keeps two batches of
+four loads in flight per warp, and ``copy_pipelined`` rotates six loads over six registers. The
+harness counts the R beats accepted at the AXI port (instruction refills included) from the first
+beat to the last. The target of 90% of 32 bytes per cycle applies to that whole window, and the
+test fails below it. Beside it the harness gives the rate over the middle 80% of the window: the
+beats accepted in the cycles from F + S/10 to L - S/10, where F and L are the cycles of the first
+and last beat, S = L - F + 1 and S/10 is rounded down, divided by the cycles of that range.
 
 With ``--axi-stats``, which the copy test lines set, the harness also prints what it sees on the
 read channel:
@@ -557,10 +557,11 @@ before the fill slots. Every read took at least 131 cycles from AR to its last b
 AR on the same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no
 round was shorter than 137 cycles and 32 MSHRs could give at most 93.4%. A mean round of 142.2
 cycles is the longest that keeps them at 90%. All four runs start at 80.2% to 83.7% in the first
-tenth of the window and stay between 89.0% and 92.8% from the second to the eighth. The Small runs lose the target at the end, where the
-warps finish unevenly: ``copy`` runs at 62.8% and 19.1% in its last two tenths and
-``copy_pipelined`` at 52.5% in its last. Run once outside the test list with loose round-robin
-issue (CTRL mode 1), ``copy`` reached 91.1% and ``copy_pipelined`` 88.9% over the whole window.
+tenth of the window and stay between 89.0% and 92.8% from the second to the eighth. The Small runs
+lose the target at the end, where the warps finish unevenly: ``copy`` runs at 62.8% and 19.1% in
+its last two tenths and ``copy_pipelined`` at 52.5% in its last. Run once outside the test list
+with loose round-robin issue (CTRL mode 1), ``copy`` reached 91.1% and ``copy_pipelined`` 88.9%
+over the whole window.
 
 Fill slots and line order
 -------------------------
