@@ -307,6 +307,8 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
                     pins.aw_id, pins.aw_addr, pins.aw_len, pins.aw_size, pins.aw_burst);
       report_.fail(cycle, text);
     }
+    if (options_.trace)
+      std::printf("%8llu aw    addr %08x len %u\n", static_cast<unsigned long long>(cycle), pins.aw_addr, pins.aw_len);
     addresses_.push_back(Address{pins.aw_addr, pins.aw_len});
   } else if (pins.aw_valid) {
     aw_pending_ = true;
