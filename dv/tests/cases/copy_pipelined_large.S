@@ -1,3 +1,3 @@
 #define COPY_CTAS 4
-#define COPY_BYTES 262144
+#define COPY_BYTES (86 * 24 * 128)
 #include "copy_pipelined.S"
