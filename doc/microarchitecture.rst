@@ -902,86 +902,141 @@ presented, counts n rounds and n + 1 busy cycles.
 Copy bandwidth
 --------------
 
-The copy kernel of ``make test`` (``copy`` on Small, ``copy_large`` on Large) moves 128 KB per
-CTA at 128-cycle read latency. A second kernel (``copy_pipelined`` and ``copy_pipelined_large``)
-moves the same data with the same lines and CTAs. The counters below were read at the end of
-those runs. The window is the span from the first to the last R beat.
+The copy kernels of ``make test`` hand out the data in chunks. Each warp starts on the chunk of
+its own index and takes the next one from a counter of its CTA with a global atomic from lane 0,
+one chunk ahead, so the atomic's round trip and the divergence around it are hidden behind the
+loads in flight. The warps therefore run until the counter is empty and finish within one chunk
+of each other. Inside a chunk the data registers rotate: each is stored and then loaded with the
+line one rotation ahead, with immediate offsets from one base, so a store waits only for the
+oldest load of its warp.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Registers
+     - Chunk
+     - Bytes moved
+   * - ``copy`` (Small)
+     - 8
+     - 32 lines (4 KB)
+     - 1,048,576
+   * - ``copy_pipelined`` (Small)
+     - 6
+     - 24 lines (3 KB)
+     - 1,050,624
+   * - ``copy_large`` (Large, four CTAs)
+     - 8
+     - 32 lines (4 KB)
+     - 4 x 262,144
+   * - ``copy_pipelined_large`` (Large, four CTAs)
+     - 6
+     - 24 lines (3 KB)
+     - 4 x 264,192
+
+The figures below were printed by these tests of ``make test``, which run with ``--axi-stats``
+at 128-cycle read latency. The window runs from the first to the last R beat, instruction
+refills included. A round is the time from an AR to the next AR on the same ARID (0 to 31).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Small (``copy``)
-     - Large (``copy_large``)
-     - Small (``copy_pipelined``)
-     - Large (``copy_pipelined_large``)
+     - ``copy``
+     - ``copy_pipelined``
+     - ``copy_large``
+     - ``copy_pipelined_large``
    * - AXI read data, share of 32 B/cycle
-     - 75.8%
-     - 88.5%
-     - 78.1%
-     - 89.1%
+     - 92.1%
+     - 90.9%
+     - 93.2%
+     - 93.6%
+   * - Same, middle 80% of the window
+     - 94.6%
+     - 93.3%
+     - 95.6%
+     - 95.7%
    * - Window, cycles
-     - 5,412
-     - 18,529
-     - 5,255
-     - 18,396
-   * - REPLAY_MSHR, REPLAY_WTRACK, REPLAY_ORDER
-     - 0, 0, 0
-     - 1,540, 0, 0
-     - 0, 0, 0
-     - 1,043, 0, 0
-   * - REPLAY_BEHIND
+     - 35,592
+     - 36,134
+     - 35,170
+     - 35,311
+   * - R channel busy, first and last tenth
+     - 78.1%, 86.2%
+     - 73.5%, 89.3%
+     - 85.0%, 82.3%
+     - 81.8%, 88.0%
+   * - R channel busy, second to ninth tenth
+     - 92.6 to 96.2%
+     - 91.7 to 94.9%
+     - 93.4 to 96.3%
+     - 93.9 to 96.3%
+   * - Round, mean (minimum, maximum), cycles
+     - 136.8 (133, 431)
+     - 138.5 (133, 482)
+     - 135.0 (133, 534)
+     - 134.9 (133, 338)
+   * - AR to last beat, mean, cycles
+     - 131.5
+     - 131.8
+     - 131.4
+     - 131.4
+   * - Last beat to next AR, mean, cycles
+     - 5.3
+     - 6.6
+     - 3.6
+     - 3.4
+   * - Rounds with the next AR 2 cycles after the last beat
+     - 6,910 of 8,160
+     - 6,007 of 8,176
+     - 7,578 of 8,160
+     - 7,681 of 8,224
+   * - REPLAY_MSHR, REPLAY_BEHIND
+     - 0, 0
+     - 0, 0
+     - 906, 492
+     - 1,105, 581
+   * - REPLAY_WTRACK, REPLAY_ORDER, REPLAY_BANK, REPLAY_PORT
      - 0
-     - 590
      - 0
-     - 489
+     - 0
+     - 0
    * - MSHR_FULL, cycles
-     - 2,881
-     - 12,982
-     - 1,717
-     - 13,140
-   * - MISS_QUEUED, cycles
-     - 3,464
-     - 16,612
-     - 1,273
-     - 17,036
+     - 21,959
+     - 19,133
+     - 23,878
+     - 24,320
    * - STALL_SB, cycles (partition 0, 1)
-     - 1,121
-     - 227, 222
-     - 434
-     - 469, 280
-   * - STALL_EMPTY, cycles (partition 0, 1)
-     - 197
-     - 171, 142
-     - 151
-     - 147, 155
+     - 1,476
+     - 413
+     - 896, 807
+     - 325, 307
 
-Both miss the 90% target of the requirements:
+All four meet the 90% target. In the middle of the run the MSHRs are the limit. They are all
+busy in 53 to 69% of the window, and the mean round of 136.8 cycles in ``copy`` gives at most
+93.6%, against the 142.2 cycles that 90% allows. The rest of the loss is at the two ends of the
+window:
 
-- On Small nothing is refused, so neither the sequence order nor the replays cost anything.
-  The figure is 2.5 points below the 78.3% measured with one memory instruction per warp and an
-  eight-entry miss queue. We have not isolated the cause, and no run with either of the old
-  rules alone was made.
-  The MSHRs are all busy in only about half of the window. The kernel keeps two batches of four
-  loads per warp in eight registers against a six-entry scoreboard, and a batch's stores wait
-  for its loads' data, so the eight warps do not keep enough misses in flight. Issue is the
-  limiting stage.
-- On Large the miss queue holds a miss in 90% of the window, so the MSHRs are the limiting
-  stage. The rate reached means each MSHR is allocated again about every 145 cycles, against
-  the 142 that 90% allows. An MSHR was kept after its last beat until the fill engine had
-  answered its line, so its next AR left at least six cycles after the previous last beat. The
-  32 warps keep more loads than the 48 allocation units, so 1,540 misses
-  are refused and 590 instructions are refused behind them.
+- The window opens with the first instruction refill, and the code is fetched line by line as
+  the warps first reach it (four refills in ``copy``, at cycles 25, 505, 741 and 1,234). The first
+  data AR leaves about 190 cycles after the last beat of the first refill, and each later refill
+  stalls the warps that reach its line while their loads drain.
+- After the counter is empty the warps still owe up to one chunk each, and the last round drains
+  with fewer than 32 misses in flight.
 
-The second kernel is written for the six-entry scoreboard. Each warp keeps six loads in flight
-in six registers that rotate: a register is stored and then loaded with the line six ahead, so
-a store waits only for the oldest load. It still misses the target on both builds:
+Before the counter, each warp moved a fixed share of the lines. Under greedy-then-oldest issue
+the warps finished unevenly, and the last ones could not keep 32 misses in flight. ``copy`` then
+reached 80.0% on the Small build, with 90.1 to 93.1% from the second to the eighth tenth and
+52.1% and 20.0% in the last two.
 
-- On Small it gains 2.3 points and stalls on the scoreboard in 434 cycles instead of 1,121.
-  Nothing is refused, yet the MSHRs are all busy in only a third of the window. We have not
-  isolated the cause.
-- On Large it gains 0.6 points. The miss queue holds a miss in 93% of the window, and each MSHR
-  is allocated again about every 144 cycles, so the MSHR round is still the limit.
+Three effects shaped the kernels and can matter for other bandwidth code:
+
+- With eight warps running, a dependent ALU instruction issued 12 to 14 cycles after the one it
+  waited for, so the loop keeps its address arithmetic to one add per chunk.
+- Every instruction with a destination takes a scoreboard entry, so after six loads an ALU
+  instruction waits for the oldest load. The setup is therefore done before the first loads.
+- Taking a chunk costs a warp about 40 cycles (divergence, atomic and reconvergence), so it is
+  done one chunk ahead and not more often than once per 24 lines.
 
 Writeback and retire classes
 ----------------------------
