@@ -507,11 +507,13 @@ replay count) was changed.
 Copy bandwidth
 --------------
 
-The copy kernels move 1 MB per build at a read latency of 128 cycles: one CTA of 256 threads on the
-Small build and four such CTAs of 256 KB each on the Large build. ``copy`` keeps two batches of
-four loads in flight per warp, and ``copy_pipelined`` rotates six loads over six registers. The
-harness counts the R beats accepted at the AXI port (instruction refills included) from the first
-beat to the last. The target of 90% of 32 bytes per cycle applies to that whole window, and the
+The copy kernels move at least 1 MB per build at a read latency of 128 cycles: one CTA of 256
+threads on the Small build and four such CTAs on the Large build. The warps take chunks of lines
+from a counter of their CTA with a global atomic. ``copy`` rotates eight registers over chunks of
+32 lines and moves 1 MB, and ``copy_pipelined`` rotates six registers over chunks of 24 lines and
+moves 342 chunks (1,050,624 bytes) on Small and four times 86 chunks on Large. The harness
+counts the R beats accepted at the AXI port (instruction refills included) from the first beat to
+the last. The target of 90% of 32 bytes per cycle applies to that whole window, and the
 test fails below it. Beside it the harness gives the rate over the middle 80% of the window: the
 beats accepted in the cycles from F + S/10 to L - S/10, where F and L are the cycles of the first
 and last beat, S = L - F + 1 and S/10 is rounded down, divided by the cycles of that range.
@@ -536,32 +538,27 @@ every run are read over APB at the end and printed on the ``counters`` lines of 
      - Middle 80%
      - Mean MSHR round
    * - ``copy`` (Small)
-     - 80.3%
-     - 87.5%
-     - 143.0 cycles
+     - 92.1%
+     - 94.6%
+     - 136.8 cycles
    * - ``copy_pipelined`` (Small)
-     - 85.0%
-     - 89.6%
-     - 143.8 cycles
+     - 90.9%
+     - 93.3%
+     - 138.5 cycles
    * - ``copy_large`` (Large)
-     - 90.4%
-     - 92.4%
-     - 139.6 cycles
+     - 93.2%
+     - 95.6%
+     - 135.0 cycles
    * - ``copy_pipelined_large`` (Large)
-     - 90.6%
-     - 92.7%
-     - 138.8 cycles
+     - 93.6%
+     - 95.7%
+     - 134.9 cycles
 
-The figures come from the top-level test runner (``make top`` test lines, run alone) on the RTL
-before the fill slots. Every read took at least 131 cycles from AR to its last beat, and the next
-AR on the same ARID came at least 6 cycles after the last beat, 7 cycles in most rounds, so no
-round was shorter than 137 cycles and 32 MSHRs could give at most 93.4%. A mean round of 142.2
-cycles is the longest that keeps them at 90%. All four runs start at 80.2% to 83.7% in the first
-tenth of the window and stay between 89.0% and 92.8% from the second to the eighth. The Small runs
-lose the target at the end, where the warps finish unevenly: ``copy`` runs at 62.8% and 19.1% in
-its last two tenths and ``copy_pipelined`` at 52.5% in its last. Run once outside the test list
-with loose round-robin issue (CTRL mode 1), ``copy`` reached 91.1% and ``copy_pipelined`` 88.9%
-over the whole window.
+The figures come from ``make test`` lines run alone on the RTL with fill slots. Every read took
+at least 131 cycles from AR to its last beat, and the next AR on the same ARID came at least 2
+cycles after the last beat, so no round was shorter than 133 cycles. A mean round of 142.2
+cycles is the longest that keeps the 32 MSHRs at 90%. All four runs lose most at the ends of the
+window, 73.5% to 85.0% in the first tenth and 82.3% to 89.3% in the last.
 
 Fill slots and line order
 -------------------------
