@@ -97,7 +97,7 @@ not exist yet says so.
      - high
      - An eight-entry miss queue holds misses that find every MSHR busy, and a freed MSHR is
        reallocated in the next cycle.
-     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues);
+     - Copy-kernel bandwidth test ``copy``;
        top-level tests ``miss_copy``, ``miss_copy_bp`` and ``queued_merge`` (MSHRs and miss queue
        full, every value checked).
    * - DR-11
@@ -105,13 +105,13 @@ not exist yet says so.
        cycle, and two LSU collector units capped each partition below the target.
      - high
      - One LSU input per partition, and up to three collector units may hold LSU instructions.
-     - Copy-kernel bandwidth test ``copy_large`` (the target is missed, see the known issues).
+     - Copy-kernel bandwidth test ``copy_large``.
    * - DR-12
      - Copy-kernel stores. A 32-entry write tracker refilled through the replay path is reused
        after about 146 cycles.
      - high
      - A 48-entry write tracker.
-     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues).
+     - Copy-kernel bandwidth test ``copy``.
    * - DR-13
      - Random-source FMA kernel. A collector unit held through both beats and the wait for the
        pipe needs about 3.5 of 4 units at the target rate.
