@@ -986,11 +986,36 @@ refills included. A round is the time from an AR to the next AR on the same ARID
      - 6.6
      - 3.6
      - 3.4
+   * - Rounds, all
+     - 8,160
+     - 8,176
+     - 8,160
+     - 8,224
    * - Rounds with the next AR 2 cycles after the last beat
-     - 6,910 of 8,160
-     - 6,007 of 8,176
-     - 7,578 of 8,160
-     - 7,681 of 8,224
+     - 6,910
+     - 6,007
+     - 7,578
+     - 7,681
+   * - Same, 3 or 4 cycles
+     - 370
+     - 631
+     - 99
+     - 89
+   * - Same, 5 to 8 cycles
+     - 367
+     - 631
+     - 163
+     - 185
+   * - Same, 9 to 16 cycles
+     - 177
+     - 346
+     - 140
+     - 111
+   * - Same, more than 16 cycles
+     - 336
+     - 561
+     - 180
+     - 158
    * - REPLAY_MSHR, REPLAY_BEHIND
      - 0, 0
      - 0, 0
