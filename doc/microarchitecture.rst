@@ -1063,6 +1063,11 @@ Three effects shaped the kernels and can matter for other bandwidth code:
 - Taking a chunk costs a warp about 40 cycles (divergence, atomic and reconvergence), so it is
   done one chunk ahead and not more often than once per 24 lines.
 
+The tests run with the default greedy-then-oldest issue. In one run of each Small kernel with
+loose round-robin issue (CTRL mode 1) ``copy`` reached 88.6% and ``copy_pipelined`` 82.4%, with
+mean rounds of 142.2 and 153.2 cycles and nothing refused. We have not traced the cause, and the
+known issues list it.
+
 Writeback and retire classes
 ----------------------------
 
