@@ -71,6 +71,8 @@
   .section .text.kernel
   .globl kernel
 kernel:
+  // Every address is formed before the first loads, because an ALU result needs a scoreboard
+  // entry and would wait for the oldest load once six are in flight.
   sct.id t0, SCT_ID_CTA
   sct.id t1, SCT_ID_WARP
   sct.id a0, SCT_ID_LANE
