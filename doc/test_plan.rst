@@ -598,13 +598,16 @@ about twenty answers.
        the Small build; ``atomic_after_miss_large``, ``atomic_after_miss_slow_large`` and
        ``atomic_after_miss_held_large`` (16 warps)
 
-Neither kernel can check that it reaches the window, because fill slots are not probed. The figures
-below were taken on the RTL before the fill slots. In the retire trace of ``fill_store_reload`` on
-the Small build (read latency 128), the answers of each refill are written back from 7 to 33 cycles
-after its last beat. In 27 of the 48 rounds the store that is finally accepted issues between the
-first and the last of those answers (5, 11 and 11 rounds of the three kinds). The stores of the
-second kind issue before the last beat, are refused for order and are replayed 29 to 32 cycles
-after it (REPLAY_ORDER reads 24). No reload returned an old value.
+Neither kernel can check that it reaches the window, because fill slots are not probed. Besides the
+retire trace, ``--trace`` prints the AR and last beat of every read, the AW of every write burst,
+and the requests and responses of the atomic port. The figures below were taken on the RTL before
+the fill slots. In the retire trace of ``fill_store_reload`` on the Small build (read latency 128),
+the answers of each refill are written back from 7 to 33 cycles after its last beat. In 27 of the
+48 rounds the store that is finally accepted issues between the first and the last of those answers
+(5, 11 and 11 rounds of the three kinds). The stores of the second kind issue before the last beat,
+are refused for order and are replayed 29 to 32 cycles after it (REPLAY_ORDER reads 24). In every
+round the AW of the store's burst came 0 to 58 cycles after the last answer, so no store left the
+core while the refill still owed answers. No reload returned an old value.
 
 In the harness the L2 performs an atomic when it accepts the request. In the rounds of
 ``atomic_after_miss`` with the miss first, the amoadd.w issues between the AR of the refill and
