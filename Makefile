@@ -111,19 +111,25 @@ equiv:
 # model's two-MSHR run is the smallest size with a stale and a fresh MSHR of one line. Both abort
 # runs have three instructions in all, since four ran past five minutes. The pipeline model also
 # runs with three lines and no write by another core (the smallest size at which a fresh miss
-# meets a held unit). Its two-MSHR run takes more than five minutes and is left out.
+# meets a held unit). Its two-MSHR run takes more than five minutes and is left out. The error
+# runs answer one refill with an error.
 MODEL_ABORT := -e 's/^  TOTAL: WARPS \* OPS;/  TOTAL: 3;/' -e 's/^  ABORTS: 0; /  ABORTS: 1; /'
 MODEL_PIPE_LINES := -e 's/^  LINES: 2; /  LINES: 3; /' -e 's/^  EXTERNAL: 1; /  EXTERNAL: 0; /'
-MODEL_RUNS := sct_mem_msg_two_mshrs sct_mem_msg_abort sct_l1d_pipe_abort sct_l1d_pipe_three_lines
+MODEL_ERROR := -e 's/^  ERRORS: 0; /  ERRORS: 1; /'
+MODEL_RUNS := sct_mem_msg_two_mshrs sct_mem_msg_abort sct_mem_msg_error sct_l1d_pipe_abort \
+  sct_l1d_pipe_three_lines sct_l1d_pipe_error
 
 model:
 	@mkdir -p $(BUILD)/model
 	@sed 's/^  MSHRS: 1;/  MSHRS: 2;/' model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_two_mshrs.m
 	@sed $(MODEL_ABORT) model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_abort.m
+	@sed $(MODEL_ERROR) model/sct_mem_msg.m > $(BUILD)/model/sct_mem_msg_error.m
 	@sed $(MODEL_ABORT) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_abort.m
 	@sed $(MODEL_PIPE_LINES) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_three_lines.m
+	@sed $(MODEL_ERROR) model/sct_l1d_pipe.m > $(BUILD)/model/sct_l1d_pipe_error.m
 	@for c in sct_mem_msg:sct_mem_msg_two_mshrs:1 sct_mem_msg:sct_mem_msg_abort:2 \
-	  sct_l1d_pipe:sct_l1d_pipe_abort:2 sct_l1d_pipe:sct_l1d_pipe_three_lines:2; do \
+	  sct_mem_msg:sct_mem_msg_error:1 sct_l1d_pipe:sct_l1d_pipe_abort:2 \
+	  sct_l1d_pipe:sct_l1d_pipe_three_lines:2 sct_l1d_pipe:sct_l1d_pipe_error:1; do \
 	  set -- $$(echo $$c | tr : ' '); \
 	  n=$$(diff model/$$1.m $(BUILD)/model/$$2.m | grep -c '^>'); \
 	  test "$$n" = "$$3" || { echo "model: $$2 changes $$n lines, not $$3"; exit 1; }; \

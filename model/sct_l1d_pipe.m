@@ -2,6 +2,7 @@ const
   WARPS: 2;       -- one thread each, one partition
   LINES: 2;       -- one word each
   MSHRS: 1;
+  SLOTS: MSHRS + 1; -- fill slots
   QUEUE: 1;       -- miss queue
   PRT: 3;         -- pending-request table
   WTRACK: 1;      -- write tracker
@@ -12,6 +13,7 @@ const
   ABORTS: 0;      -- warps whose abort rises
   FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
+  ERRORS: 0;      -- refills answered with an error
   MAXV: WARPS * OPS + EXTERNAL;
   HOLDS: WTRACK + ATOMQ;
 
@@ -37,10 +39,24 @@ const
   DROP_ENDS_WAIT: true;        -- a drop clears the warp's waiter record before that cycle's wake
   PASS_UNUSED_WAKE: true;      -- a wake its replay did not use goes to the next waiter
 
+  -- FILL SLOT RULES
+  -- The checker passes without REFUSE_WRITE_ON_INSTALLED and FENCE_WAITS_SLOTS. The design
+  -- keeps both.
+  MERGE_INTO_SLOT: true;       -- a load merges into a filled slot until the slot installs
+  REFUSE_WRITE_ON_SLOT: true;  -- a store or atomic to a line with an uninstalled slot is refused
+  REFUSE_WRITE_ON_INSTALLED: true; -- and while an installed slot still owes answers
+  ORDER_WAKES_ON_SLOT: true;   -- order waiters are woken by slot frees, not MSHR frees
+  FENCE_WAITS_SLOTS: true;     -- a fence waits for the slots present at its start
+  STALE_SLOT_ON_INVALIDATE: true; -- a filled slot not yet installed at an invalidation is stale
+  SKIP_ERROR_INSTALL: true;    -- an errored line is never installed
+  UNITS_COUNT_SLOTS: true;     -- a unit needs a free MSHR and a free slot
+  LOAD_NEEDS_TAG: true;        -- a load enters only with a free line tag
+
 type
   warp_t: scalarset(WARPS);
   line_t: scalarset(LINES);
   mshr_t: scalarset(MSHRS);
+  slot_t: scalarset(SLOTS);
   prt_t: scalarset(PRT);
   rank_t: 0..WARPS-1;
   unit_t: 0..MSHRS + QUEUE;
@@ -107,6 +123,10 @@ type
     busy: boolean;           -- the line has an MSHR, stale or not
     mshr_hit: boolean;       -- the line has a fresh MSHR, which takes merges
     mshr: mshr_t;
+    slot_hit: boolean;       -- the line has a filled slot that has not installed
+    slot: slot_t;
+    filling: boolean;        -- the line has a slot that has not installed
+    answering: boolean;      -- the line has an installed slot that still owes answers
     queued: boolean;
     holds: hold_t;
   end;
@@ -121,6 +141,7 @@ type
   line_rec: record
     valid: boolean;
     data: ver_t;
+    bad: boolean;            -- checker: installed from an errored read
   end;
 
   mshr_rec: record
@@ -131,6 +152,20 @@ type
     fence_wait: boolean;     -- present when the running fence started
     stale: boolean;          -- open at the end of the last invalidation cycle
     behind: boolean;         -- checker: its data is older than a later invalidation
+    slot: slot_t;            -- taken at allocation
+  end;
+
+  -- A slot is taken with its MSHR and takes over the line at the last beat.
+  slot_rec: record
+    valid: boolean;
+    line: line_t;
+    filled: boolean;         -- last beat arrived, MSHR freed
+    installed: boolean;      -- install done or skipped, no more merges
+    stale: boolean;
+    err: boolean;
+    data: ver_t;
+    fence_wait: boolean;
+    behind: boolean;
   end;
 
   queue_rec: record
@@ -146,8 +181,8 @@ type
     line: line_t;
     linked: boolean;         -- waits on mshr, else on the queued miss of line
     mshr: mshr_t;
-    filled: boolean;         -- data in the fill buffer
-    data: ver_t;
+    filled: boolean;         -- answer owed by slot
+    slot: slot_t;
   end;
 
   wtrack_rec: record
@@ -179,6 +214,7 @@ type
   cache_tab: array[line_t] of line_rec;
   hold_tab: array[warp_t] of hold_rec;
   mshr_tab: array[mshr_t] of mshr_rec;
+  slot_tab: array[slot_t] of slot_rec;
   queue_tab: array[queue_t] of queue_rec;
   prt_tab: array[prt_t] of prt_rec;
   wtrack_tab: array[wtrack_t] of wtrack_rec;
@@ -197,6 +233,7 @@ type
   r_rec: record
     valid: boolean;
     data: ver_t;
+    err: boolean;
   end;
 
 var
@@ -218,6 +255,7 @@ var
   decide: decide_rec;                    -- request between tag and decide stages
   cache: cache_tab;
   mshr: mshr_tab;
+  slot: slot_tab;
   queue: queue_tab;
   prt: prt_tab;
   wtrack: wtrack_tab;
@@ -238,6 +276,7 @@ var
   mem: array[line_t] of ver_t;
   acked: array[line_t] of ver_t;      -- newest atomic result answered to the core
   external_left: 0..EXTERNAL;
+  errors_left: 0..ERRORS;
   ended: boolean;
 
 -- HELPERS
@@ -330,7 +369,18 @@ begin
 end;
 
 -- allocation units of WAIT_MSHR
-function units(ms: mshr_tab; qs: queue_tab): unit_t;
+function free_slots(ss: slot_tab): 0..SLOTS;
+var n: 0..SLOTS;
+begin
+  n := 0;
+  for s: slot_t do
+    if !ss[s].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- A unit is a free MSHR with a free slot while the queue is empty, or a free queue slot.
+function units(ms: mshr_tab; qs: queue_tab; ss: slot_tab): unit_t;
 var n: unit_t;
 begin
   n := 0;
@@ -338,6 +388,7 @@ begin
     for x: mshr_t do
       if !ms[x].valid then n := n + 1; end;
     end;
+    if UNITS_COUNT_SLOTS & free_slots(ss) < n then n := free_slots(ss); end;
   end;
   for q: queue_t do
     if !qs[q].valid then n := n + 1; end;
@@ -365,6 +416,14 @@ begin
   return exists m: mshr_t do mshr[m].valid & !mshr[m].stale & mshr[m].line = l end;
 end;
 
+function line_fresh_fill(l: line_t): boolean;
+begin
+  return exists s: slot_t do
+    slot[s].valid & slot[s].filled & !slot[s].installed & !slot[s].stale & !slot[s].err
+    & slot[s].line = l
+  end;
+end;
+
 function line_queued(l: line_t): boolean;
 begin
   return exists q: queue_t do queue[q].valid & queue[q].line = l end;
@@ -388,6 +447,7 @@ begin
        & (forall res: res_t do wake_count[res] = 0 end)
        & !decide.valid
        & (forall m: mshr_t do !mshr[m].valid end)
+       & (forall s: slot_t do !slot[s].valid end)
        & (forall q: queue_t do !queue[q].valid end)
        & (forall p: prt_t do !prt[p].valid end)
        & (forall t: wtrack_t do !wtrack[t].valid end)
@@ -396,8 +456,8 @@ begin
 end;
 
 -- Line compares against the tables as they stood at the start of a cycle.
-procedure look_up(l: line_t; c: cache_tab; ms: mshr_tab; qs: queue_tab; ws: wtrack_tab;
-                  as: atomq_tab; var found: lookup_rec);
+procedure look_up(l: line_t; c: cache_tab; ms: mshr_tab; ss: slot_tab; qs: queue_tab;
+                  ws: wtrack_tab; as: atomq_tab; var found: lookup_rec);
 var n: hold_t;
 begin
   found.hit := c[l].valid;
@@ -410,6 +470,17 @@ begin
       found.mshr := m;
     end;
   end;
+  found.slot_hit := false;
+  undefine found.slot;
+  for s: slot_t do
+    if ss[s].valid & ss[s].filled & !ss[s].installed & !ss[s].stale & !ss[s].err
+       & ss[s].line = l then
+      found.slot_hit := true;
+      found.slot := s;
+    end;
+  end;
+  found.filling := exists s: slot_t do ss[s].valid & !ss[s].installed & ss[s].line = l end;
+  found.answering := exists s: slot_t do ss[s].valid & ss[s].installed & ss[s].line = l end;
   found.queued := exists q: queue_t do qs[q].valid & qs[q].line = l end;
   n := 0;
   for t: wtrack_t do
@@ -535,6 +606,20 @@ begin
   undefine mshr[m].fence_wait;
   undefine mshr[m].stale;
   undefine mshr[m].behind;
+  undefine mshr[m].slot;
+end;
+
+procedure clear_slot(s: slot_t);
+begin
+  slot[s].valid := false;
+  undefine slot[s].line;
+  undefine slot[s].filled;
+  undefine slot[s].installed;
+  undefine slot[s].stale;
+  undefine slot[s].err;
+  undefine slot[s].data;
+  undefine slot[s].fence_wait;
+  undefine slot[s].behind;
 end;
 
 procedure clear_prt(p: prt_t);
@@ -546,7 +631,7 @@ begin
   undefine prt[p].linked;
   undefine prt[p].mshr;
   undefine prt[p].filled;
-  undefine prt[p].data;
+  undefine prt[p].slot;
 end;
 
 procedure add_prt(w: warp_t; i: op_t; l: line_t; var at: prt_t);
@@ -561,6 +646,7 @@ begin
       prt[p].line := l;
       prt[p].linked := false;
       prt[p].filled := false;
+      undefine prt[p].slot;
       at := p;
       done := true;
     end;
@@ -626,6 +712,26 @@ begin
   fq_count := fq_count - 1;
 end;
 
+-- The first slot free at the start of the cycle goes with a new MSHR.
+procedure take_slot(x: mshr_t; ss: slot_tab; l: line_t; waited: boolean);
+var done: boolean;
+begin
+  done := false;
+  for s: slot_t do
+    if !done & !ss[s].valid then
+      assert !slot[s].valid "one slot given to two misses in a cycle";
+      slot[s].valid := true;
+      slot[s].line := l;
+      slot[s].filled := false;
+      slot[s].installed := false;
+      slot[s].fence_wait := waited;
+      mshr[x].slot := s;
+      done := true;
+    end;
+  end;
+  assert done "MSHR allocated with no free slot";
+end;
+
 -- START
 startstate
 begin
@@ -674,6 +780,7 @@ begin
   for l: line_t do
     cache[l].valid := false;
     undefine cache[l].data;
+    undefine cache[l].bad;
     mem[l] := 0;
     acked[l] := 0;
   end;
@@ -683,6 +790,10 @@ begin
     undefine ar[m].line;
     r[m].valid := false;
     undefine r[m].data;
+    undefine r[m].err;
+  end;
+  for s: slot_t do
+    clear_slot(s);
   end;
   for q: queue_t do
     queue[q].valid := false;
@@ -721,6 +832,7 @@ begin
   last_free.valid := false;
   undefine last_free.mshr;
   external_left := EXTERNAL;
+  errors_left := ERRORS;
   undefine ended;
 end;
 
@@ -817,9 +929,17 @@ end;
 -- warp whose oldest collected instruction enters the tag stage, an R last beat, a B and an
 -- atomic response.
 procedure clock(w: warp_t; enter: boolean; m: mshr_t; beat: boolean; bresp: boolean;
-                aresp: boolean);
+                aresp: boolean; wb: boolean);
 var old_cache: cache_tab;
 var old_mshr: mshr_tab;
+var old_slot: slot_tab;
+var old_units: unit_t;
+var gained: 0..MSHRS + QUEUE + 1;
+var install: boolean;
+var install_at: slot_t;
+var slot_to: slot_t;
+var answered: boolean;
+var owed: boolean;
 var old_queue: queue_tab;
 var old_prt: prt_tab;
 var old_wtrack: wtrack_tab;
@@ -882,6 +1002,8 @@ var entry: op_t;
 begin
   old_cache := cache;
   old_mshr := mshr;
+  old_slot := slot;
+  old_units := units(mshr, queue, slot);
   old_queue := queue;
   old_prt := prt;
   old_wtrack := wtrack;
@@ -907,6 +1029,8 @@ begin
   mshr_new := false;
   moved := false;
   fill_stale := false;
+  install := false;
+  answered := false;
   invalidate := false;
   evict := false;
   fence_now := false;
@@ -919,21 +1043,31 @@ begin
   undefine last_free.mshr;
 
   -- R LAST BEAT
-  -- The MSHR frees, the line is installed and the fill buffer takes the MSHR's requests.
+  -- The MSHR frees and its slot takes the data and the requests. The slot installs the line in
+  -- the next cycle.
   if beat then
     assert old_mshr[m].valid & old_mshr[m].ar_sent "R data for an MSHR that has no read out";
     fill_line := old_mshr[m].line;
     fill_data := r[m].data;
     fill_stale := old_mshr[m].stale;
+    slot_to := old_mshr[m].slot;
     cover "stale MSHR answers a request" fill_stale & exists p: prt_t do
       old_prt[p].valid & !old_prt[p].filled & old_prt[p].linked & old_prt[p].mshr = m end;
+    assert slot[slot_to].valid & !slot[slot_to].filled "MSHR without its fill slot";
+    slot[slot_to].filled := true;
+    slot[slot_to].installed := false;
+    slot[slot_to].stale := fill_stale;
+    slot[slot_to].err := r[m].err;
+    slot[slot_to].data := fill_data;
+    slot[slot_to].behind := old_mshr[m].behind;
     r[m].valid := false;
     undefine r[m].data;
+    undefine r[m].err;
     for p: prt_t do
       if old_prt[p].valid & !old_prt[p].filled & old_prt[p].linked
          & old_prt[p].mshr = m then
         prt[p].filled := true;
-        prt[p].data := fill_data;
+        prt[p].slot := slot_to;
         undefine prt[p].linked;
         undefine prt[p].mshr;
       end;
@@ -941,8 +1075,24 @@ begin
     clear_mshr(m);
     last_free.valid := true;
     last_free.mshr := m;
-    wake[RES_ORDER] := wake[RES_ORDER] + 1;
-    wake[RES_MSHR] := wake[RES_MSHR] + 1;
+    if !ORDER_WAKES_ON_SLOT then
+      wake[RES_ORDER] := wake[RES_ORDER] + 1;
+    end;
+  end;
+
+  -- INSTALL
+  -- A slot filled in the previous cycle installs its line unless it is stale or errored, and
+  -- takes no merge from then on.
+  for s: slot_t do
+    if old_slot[s].valid & old_slot[s].filled & !old_slot[s].installed then
+      assert !install "two installs in one cycle";
+      slot[s].installed := true;
+      if !old_slot[s].stale & !(SKIP_ERROR_INSTALL & old_slot[s].err) then
+        install := true;
+        install_at := s;
+      end;
+      cover "errored line not installed" ERRORS = 0 | old_slot[s].err;
+    end;
   end;
 
   -- B RESPONSE
@@ -984,13 +1134,20 @@ begin
     wake[RES_PORT] := wake[RES_PORT] + 1;
   end;
 
-  -- FILL BUFFER
-  -- Requests filled in an earlier cycle are answered; the one-per-cycle rate is not modelled.
-  for p: prt_t do
-    if old_prt[p].valid & old_prt[p].filled then
-      capture(old_prt[p].warp, old_prt[p].op, old_prt[p].data);
-      retire(old_prt[p].warp, old_prt[p].op);
-      clear_prt(p);
+  -- FILL ENGINE
+  -- With the writeback port granted, one request filled in an earlier cycle is answered. An
+  -- errored answer carries no value.
+  if wb then
+    for p: prt_t do
+      if !answered & old_prt[p].valid & old_prt[p].filled then
+        cover "answer of an installed slot held" old_slot[old_prt[p].slot].installed;
+        if !slot[old_prt[p].slot].err then
+          capture(old_prt[p].warp, old_prt[p].op, slot[old_prt[p].slot].data);
+        end;
+        retire(old_prt[p].warp, old_prt[p].op);
+        clear_prt(p);
+        answered := true;
+      end;
     end;
   end;
 
@@ -1008,8 +1165,8 @@ begin
     end;
   end;
 
-  -- QUEUE HEAD TAKES AN MSHR
-  if old_queue[0].valid then
+  -- QUEUE HEAD TAKES AN MSHR AND A SLOT
+  if old_queue[0].valid & free_slots(old_slot) > 0 then
     placed := false;
     if QUEUE_FIRST then
       for u: mshr_t do
@@ -1023,6 +1180,7 @@ begin
       placed := true;
     end;
     if placed then
+      take_slot(target, old_slot, old_queue[0].line, old_queue[0].fence_wait);
       moved := true;
       move_to := target;
       move_line := old_queue[0].line;
@@ -1066,6 +1224,9 @@ begin
           !(old_mshr[x].valid & old_mshr[x].fence_wait)
           | (!FENCE_DONE_AFTER_FREE & beat & x = m)
         end)
+     & (forall s: slot_t do
+          !(FENCE_WAITS_SLOTS & old_slot[s].valid & old_slot[s].fence_wait)
+        end)
      & (forall q: queue_t do !(old_queue[q].valid & old_queue[q].fence_wait) end)
      & (forall t: wtrack_t do !(old_wtrack[t].valid & old_wtrack[t].fence_wait) end)
      & (forall a: atomq_t do !(old_atomq[a].valid & old_atomq[a].fence_wait) end) then
@@ -1079,6 +1240,8 @@ begin
       (exists x: mshr_t do old_mshr[x].valid end) | (exists q: queue_t do old_queue[q].valid end);
     cover "aq fence waits for an atomic of its warp"
       exists a: atomq_t do old_atomq[a].valid & old_atomq[a].warp = fq[0].warp end;
+    cover "fence waits for a filled slot"
+      exists s: slot_t do old_slot[s].valid & old_slot[s].filled end;
     fence_start := true;
     fence_busy := true;
   end;
@@ -1098,7 +1261,7 @@ begin
     if k != FENCE then
       l := warp[dw].ops[i].line;
       if FORWARD_TO_DECIDE then
-        look_up(l, old_cache, old_mshr, old_queue, old_wtrack, old_atomq, found);
+        look_up(l, old_cache, old_mshr, old_slot, old_queue, old_wtrack, old_atomq, found);
       else
         found := old_decide.found;
       end;
@@ -1113,8 +1276,11 @@ begin
     else
       switch k
       case LD:
+        assert !LOAD_NEEDS_TAG | exists p: prt_t do !old_prt[p].valid end
+          "load decided with the pending-request table full";
         if found.hit then
           assert old_cache[l].valid "hit on a line that is no longer installed";
+          assert !old_cache[l].bad "hit on a line installed from an errored read";
           snapshot(dw, i);
           capture(dw, i, old_cache[l].data);
         elsif found.queued then
@@ -1128,11 +1294,22 @@ begin
             if MERGE_ON_FREE & beat & found.mshr = m then
               cover "merge in the cycle its MSHR frees" true;
               prt[at].filled := true;
-              prt[at].data := fill_data;
+              prt[at].slot := slot_to;
             else
               prt[at].linked := true;
               prt[at].mshr := found.mshr;
             end;
+          else
+            outcome.valid := true;
+            outcome.res := RES_MSHR;
+          end;
+        elsif MERGE_INTO_SLOT & found.slot_hit then
+          if exists p: prt_t do !old_prt[p].valid end then
+            cover "merge into a filled slot" true;
+            snapshot(dw, i);
+            add_prt(dw, i, l, at);
+            prt[at].filled := true;
+            prt[at].slot := found.slot;
           else
             outcome.valid := true;
             outcome.res := RES_MSHR;
@@ -1142,7 +1319,7 @@ begin
           outcome.res := RES_MSHR;
         else
           -- A new MSHR or queue slot leaves the reserved units to the replays that hold them.
-          room := units(old_mshr, old_queue);
+          room := units(old_mshr, old_queue, old_slot);
           cover "held replay takes its unit"
             TOTAL < 4 | MSHRS > 1 | matched & old_hold[dw].res = RES_MSHR;
           if matched & old_hold[dw].res = RES_MSHR then
@@ -1152,7 +1329,7 @@ begin
                      & room <= holds_of(old_hold) + old_count[RES_MSHR];
           cover "miss refused for a held unit" LINES < 3 | MSHRS > 1 | blocked & room > 0;
           placed := false;
-          if (!QUEUE_FIRST | !old_queue[0].valid) & !blocked then
+          if (!QUEUE_FIRST | !old_queue[0].valid) & !blocked & free_slots(old_slot) > 0 then
             for u: mshr_t do
               if !placed & !old_mshr[u].valid then
                 target := u;
@@ -1172,6 +1349,9 @@ begin
               holds := holds - 1;
             end;
             mshr_new := true;
+            cover "MSHR allocated while a slot of its last line answers"
+              exists s: slot_t do old_slot[s].valid & old_slot[s].filled end;
+            take_slot(target, old_slot, l, false);
             mshr[target].valid := true;
             mshr[target].line := l;
             mshr[target].hold := holds;
@@ -1186,6 +1366,9 @@ begin
             prt[at].mshr := target;
           elsif !old_queue[QUEUE - 1].valid & !blocked then
             cover "miss queued" true;
+            -- At two lines and no error every line with a busy slot is valid or merges.
+            cover "miss queued for want of a slot"
+              LINES < 3 & ERRORS = 0 | exists u: mshr_t do !old_mshr[u].valid end;
             cover "miss queued behind a stale MSHR of its line" TOTAL < 4 | MSHRS > 1 | found.busy;
             for q: queue_t do
               if !placed & !queue[q].valid then
@@ -1206,8 +1389,11 @@ begin
         end;
 
       case ST:
-        if found.busy | found.queued then
+        if found.busy | found.queued | (REFUSE_WRITE_ON_SLOT & found.filling)
+           | (REFUSE_WRITE_ON_INSTALLED & found.answering) then
           cover "store refused in the cycle its MSHR frees" beat & found.mshr_hit & found.mshr = m;
+          cover "store refused for an installed slot that owes answers"
+            !found.busy & !found.queued & !found.filling;
           outcome.valid := true;
           outcome.res := RES_ORDER;
         elsif old_wtrack[WTRACK - 1].valid then
@@ -1234,7 +1420,9 @@ begin
         end;
 
       case AMO, AMO_AQ:
-        if found.busy | found.queued then
+        if found.busy | found.queued | (REFUSE_WRITE_ON_SLOT & found.filling)
+           | (REFUSE_WRITE_ON_INSTALLED & found.answering) then
+          cover "atomic refused for a slot" !found.busy & !found.queued;
           outcome.valid := true;
           outcome.res := RES_ORDER;
         elsif old_atomq[ATOMQ - 1].valid then
@@ -1324,16 +1512,18 @@ begin
     cache[evict_line].valid := false;
     undefine cache[evict_line].data;
   end;
-  if beat & !fill_stale then
-    assert !old_mshr[m].behind "data read before an invalidation installed";
-    cache[fill_line].valid := true;
-    cache[fill_line].data := fill_data;
+  if install then
+    assert !old_slot[install_at].behind "data read before an invalidation installed";
+    cache[old_slot[install_at].line].valid := true;
+    cache[old_slot[install_at].line].data := old_slot[install_at].data;
+    cache[old_slot[install_at].line].bad := old_slot[install_at].err;
   end;
   if invalidate then
-    cover "install in the cycle of an invalidation" beat & !fill_stale;
+    cover "install in the cycle of an invalidation" install;
     for x: line_t do
       cache[x].valid := false;
       undefine cache[x].data;
+      undefine cache[x].bad;
     end;
   end;
 
@@ -1347,6 +1537,26 @@ begin
         if r[x].valid & r[x].data < mem[mshr[x].line] then mshr[x].behind := true; end;
       end;
     end;
+    -- A slot filled in this cycle installs in the next, after the invalidation.
+    for s: slot_t do
+      if slot[s].valid & slot[s].filled & !slot[s].installed then
+        cover "slot filled in the cycle of an invalidation" true;
+        if STALE_SLOT_ON_INVALIDATE then slot[s].stale := true; end;
+        if slot[s].data < mem[slot[s].line] then slot[s].behind := true; end;
+      end;
+    end;
+  end;
+
+  -- SLOT FREES
+  -- A slot frees once it has installed and owes no answer. Order waiters wait for this.
+  for s: slot_t do
+    owed := exists p: prt_t do prt[p].valid & prt[p].filled & prt[p].slot = s end;
+    if slot[s].valid & slot[s].filled & slot[s].installed & !owed then
+      clear_slot(s);
+      if ORDER_WAKES_ON_SLOT then
+        wake[RES_ORDER] := wake[RES_ORDER] + 1;
+      end;
+    end;
   end;
 
   -- A starting fence waits for the MSHRs open at the end of its cycle, the queued misses that
@@ -1354,6 +1564,9 @@ begin
   if fence_start then
     for x: mshr_t do
       if mshr[x].valid then mshr[x].fence_wait := true; end;
+    end;
+    for s: slot_t do
+      if slot[s].valid then slot[s].fence_wait := true; end;
     end;
     for q: queue_t do
       if queue[q].valid & !(queued_now & q = queue_at) then queue[q].fence_wait := true; end;
@@ -1387,8 +1600,8 @@ begin
     if FORWARD_TO_DECIDE | warp[w].ops[e].kind = FENCE then
       undefine decide.found;
     else
-      look_up(warp[w].ops[e].line, old_cache, old_mshr, old_queue, old_wtrack, old_atomq,
-              found);
+      look_up(warp[w].ops[e].line, old_cache, old_mshr, old_slot, old_queue, old_wtrack,
+              old_atomq, found);
       decide.found := found;
     end;
     warp[w].ops[e].at := AT_PIPE;
@@ -1456,6 +1669,12 @@ begin
   for u: warp_t do
     if wake_sig[u] then remove_waiter(u); end;
   end;
+  -- The units gained in the cycle, not counting the one a miss took, wake MSHR waiters.
+  gained := 0;
+  if mshr_new | queued_now then gained := 1; end;
+  assert units(mshr, queue, slot) + gained >= old_units "allocation units lost";
+  gained := units(mshr, queue, slot) + gained - old_units;
+  wake[RES_MSHR] := wake[RES_MSHR] + gained;
   wake_count := wake;
 
   -- REPLAY ENTRIES
@@ -1507,69 +1726,94 @@ begin
 end;
 
 -- Each input that is absent has its own rule, so that a cycle without it is explored once.
-function can_clock(bresp: boolean; aresp: boolean): boolean;
+function can_clock(bresp: boolean; aresp: boolean; wb: boolean): boolean;
 begin
-  return !all_done() & (bresp -> bcount > 0) & (aresp -> rspcount > 0);
+  return !all_done() & (bresp -> bcount > 0) & (aresp -> rspcount > 0)
+       & (wb -> exists p: prt_t do prt[p].valid & prt[p].filled end);
 end;
 
-ruleset w: warp_t; m: mshr_t; bresp: boolean; aresp: boolean do
+-- A load takes a line tag in the tag stage. The table has one entry per tag, so a load never
+-- meets a full table.
+function may_enter(w: warp_t): boolean;
+var n: 0..PRT + 1;
+begin
+  if collected(w) = OPS then return false; end;
+  if !LOAD_NEEDS_TAG | warp[w].ops[collected(w)].kind != LD then return true; end;
+  n := 0;
+  for p: prt_t do
+    if prt[p].valid then n := n + 1; end;
+  end;
+  if decide.valid then
+    if warp[decide.warp].ops[decide.op].kind = LD then n := n + 1; end;
+  end;
+  return n < PRT;
+end;
+
+ruleset w: warp_t; m: mshr_t; bresp: boolean; aresp: boolean; wb: boolean do
   rule "cycle with request and R"
-    can_clock(bresp, aresp) & collected(w) < OPS & r[m].valid
+    can_clock(bresp, aresp, wb) & may_enter(w) & r[m].valid
   ==>
   begin
-    clock(w, true, m, true, bresp, aresp);
+    clock(w, true, m, true, bresp, aresp, wb);
   end;
 end;
 
-ruleset w: warp_t; bresp: boolean; aresp: boolean do
+ruleset w: warp_t; bresp: boolean; aresp: boolean; wb: boolean do
   rule "cycle with request"
-    can_clock(bresp, aresp) & collected(w) < OPS
+    can_clock(bresp, aresp, wb) & may_enter(w)
   ==>
   var done: boolean;
   begin
     done := false;
     for m: mshr_t do
-      if !done then clock(w, true, m, false, bresp, aresp); done := true; end;
+      if !done then clock(w, true, m, false, bresp, aresp, wb); done := true; end;
     end;
   end;
 end;
 
-ruleset m: mshr_t; bresp: boolean; aresp: boolean do
+ruleset m: mshr_t; bresp: boolean; aresp: boolean; wb: boolean do
   rule "cycle with R"
-    can_clock(bresp, aresp) & r[m].valid
+    can_clock(bresp, aresp, wb) & r[m].valid
   ==>
   var done: boolean;
   begin
     done := false;
     for w: warp_t do
-      if !done then clock(w, false, m, true, bresp, aresp); done := true; end;
+      if !done then clock(w, false, m, true, bresp, aresp, wb); done := true; end;
     end;
   end;
 end;
 
-ruleset bresp: boolean; aresp: boolean do
+ruleset bresp: boolean; aresp: boolean; wb: boolean do
   rule "cycle"
-    can_clock(bresp, aresp)
+    can_clock(bresp, aresp, wb)
   ==>
   var done: boolean;
   begin
     done := false;
     for w: warp_t do
       for m: mshr_t do
-        if !done then clock(w, false, m, false, bresp, aresp); done := true; end;
+        if !done then clock(w, false, m, false, bresp, aresp, wb); done := true; end;
       end;
     end;
   end;
 end;
 
 -- L2 AND ANOTHER CORE
-ruleset u: mshr_t do
+-- An errored read returns a value that is never the line's.
+ruleset u: mshr_t; err: boolean do
   rule "L2 reads line"
-    ar[u].valid
+    ar[u].valid & (err -> errors_left > 0)
   ==>
   begin
     r[u].valid := true;
-    r[u].data := mem[ar[u].line];
+    r[u].err := err;
+    if err then
+      r[u].data := 0;
+      errors_left := errors_left - 1;
+    else
+      r[u].data := mem[ar[u].line];
+    end;
     ar[u].valid := false;
     undefine ar[u].line;
   end;
@@ -1649,7 +1893,34 @@ invariant "one fresh MSHR or queued miss per line"
 
 invariant "no line is installed while it has a fresh miss"
   forall x: line_t do
-    cache[x].valid -> !line_has_fresh_mshr(x) & !line_queued(x)
+    cache[x].valid -> !line_has_fresh_mshr(x) & !line_queued(x) & !line_fresh_fill(x)
+  end;
+
+-- A filled slot that has not installed takes the line's merges, as a fresh MSHR does.
+invariant "a fresh slot before its install is the line's only fresh miss"
+  forall x: line_t do
+    line_fresh_fill(x) -> !line_has_fresh_mshr(x) & !line_queued(x)
+  end
+  & forall s: slot_t do forall t: slot_t do
+    (s != t & slot[s].valid & slot[s].filled & !slot[s].installed & !slot[s].stale
+     & slot[t].valid & slot[t].filled & !slot[t].installed & !slot[t].stale)
+    -> slot[s].line != slot[t].line
+  end end;
+
+invariant "every open MSHR has its own empty slot"
+  forall x: mshr_t do
+    mshr[x].valid
+    -> slot[mshr[x].slot].valid & !slot[mshr[x].slot].filled
+       & slot[mshr[x].slot].line = mshr[x].line
+       & forall y: mshr_t do (y != x & mshr[y].valid) -> mshr[y].slot != mshr[x].slot end
+  end
+  & forall s: slot_t do
+    (slot[s].valid & !slot[s].filled) -> exists x: mshr_t do mshr[x].valid & mshr[x].slot = s end
+  end;
+
+invariant "no fresh slot holds data older than an invalidation"
+  forall s: slot_t do
+    (slot[s].valid & slot[s].filled & !slot[s].installed & !slot[s].stale) -> !slot[s].behind
   end;
 
 -- A load merges only into a fresh MSHR, and only a fresh MSHR installs, so this and the
@@ -1683,6 +1954,10 @@ invariant "pending requests wait on the miss of their own line"
     (prt[p].valid & !prt[p].filled)
     -> (prt[p].linked & mshr[prt[p].mshr].valid & mshr[prt[p].mshr].line = prt[p].line)
        | (!prt[p].linked & line_queued(prt[p].line))
+  end
+  & forall p: prt_t do
+    (prt[p].valid & prt[p].filled)
+    -> slot[prt[p].slot].valid & slot[prt[p].slot].filled & slot[prt[p].slot].line = prt[p].line
   end;
 
 -- ORDER AND REPLAY
@@ -1733,4 +2008,4 @@ invariant "every hold belongs to its warp's replay"
   end;
 
 invariant "a held unit is free for its replay"
-  holds_of(hold) <= units(mshr, queue);
+  holds_of(hold) <= units(mshr, queue, slot);

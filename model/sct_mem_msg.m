@@ -2,6 +2,7 @@ const
   WARPS: 2;       -- one thread each
   LINES: 2;       -- one word each
   MSHRS: 1;
+  SLOTS: MSHRS + 1; -- fill slots
   QUEUE: 1;       -- miss queue
   PRT: 3;         -- pending-request table
   WTRACK: 1;      -- write tracker
@@ -12,6 +13,7 @@ const
   ABORTS: 0;      -- warps whose abort rises
   FENCEQ: 4;      -- fence queue of the LSU
   EXTERNAL: 1;    -- writes by another core
+  ERRORS: 0;      -- refills answered with an error
   MAXV: WARPS * OPS + EXTERNAL;
   MAXCOUNT: TOTAL + WARPS; -- frees and wakes given back, not yet applied
 
@@ -40,10 +42,21 @@ const
   -- This is not in the microarchitecture notes yet. Without it the checker finds trace P.
   TABLE_WAITS_ENTRY: true;
 
+  -- FILL SLOT RULES
+  MERGE_INTO_SLOT: true;       -- a load merges into a filled slot until the slot installs
+  REFUSE_WRITE_ON_SLOT: true;  -- a store or atomic to a line with an uninstalled slot is refused
+  REFUSE_WRITE_ON_INSTALLED: true; -- and while an installed slot still owes answers
+  ORDER_WAKES_ON_SLOT: true;   -- order waiters are woken by slot frees, not MSHR frees
+  FENCE_WAITS_SLOTS: true;     -- a fence waits for the slots present at its start
+  STALE_SLOT_ON_INVALIDATE: true; -- a filled slot not yet installed at an invalidation is stale
+  SKIP_ERROR_INSTALL: true;    -- an errored line is never installed
+  UNITS_COUNT_SLOTS: true;     -- a unit needs a free MSHR and a free slot
+
 type
   warp_t: scalarset(WARPS);
   line_t: scalarset(LINES);
   mshr_t: scalarset(MSHRS);
+  slot_t: scalarset(SLOTS);
   prt_t: scalarset(PRT);
   rank_t: 0..WARPS-1;
   unit_t: 0..MSHRS + QUEUE;
@@ -106,6 +119,7 @@ type
   line_rec: record
     valid: boolean;
     data: ver_t;
+    bad: boolean;            -- checker: installed from an errored read
   end;
 
   mshr_rec: record
@@ -115,6 +129,20 @@ type
     fence_wait: boolean;     -- present when the running fence started
     stale: boolean;          -- open at the last invalidation
     behind: boolean;         -- checker: its data is older than a later invalidation
+    slot: slot_t;            -- taken at allocation
+  end;
+
+  -- A slot is taken with its MSHR and takes over the line at the last beat.
+  slot_rec: record
+    valid: boolean;
+    line: line_t;
+    filled: boolean;         -- last beat arrived, MSHR freed
+    installed: boolean;      -- install done or skipped, no more merges
+    stale: boolean;
+    err: boolean;
+    data: ver_t;
+    fence_wait: boolean;
+    behind: boolean;
   end;
 
   queue_rec: record
@@ -130,8 +158,8 @@ type
     line: line_t;
     linked: boolean;         -- waits on mshr, else on the queued miss of line
     mshr: mshr_t;
-    filled: boolean;
-    data: ver_t;
+    filled: boolean;         -- answer owed by slot
+    slot: slot_t;
   end;
 
   wtrack_rec: record
@@ -168,6 +196,7 @@ type
   r_rec: record
     valid: boolean;
     data: ver_t;
+    err: boolean;
   end;
 
 var
@@ -188,6 +217,7 @@ var
   -- L1D
   cache: array[line_t] of line_rec;
   mshr: array[mshr_t] of mshr_rec;
+  slot: array[slot_t] of slot_rec;
   queue: array[queue_t] of queue_rec;    -- oldest first
   prt: array[prt_t] of prt_rec;
   wtrack: array[wtrack_t] of wtrack_rec; -- one AWID, so it frees in order
@@ -210,6 +240,7 @@ var
   mem: array[line_t] of ver_t;
   acked: array[line_t] of ver_t;         -- newest atomic result answered to the core
   external_left: 0..EXTERNAL;
+  errors_left: 0..ERRORS;
   ended: boolean;
 
 -- HELPERS
@@ -306,15 +337,34 @@ begin
   return warp[w].abort | warp[w].next = OPS | issued_total() = TOTAL;
 end;
 
--- allocation units of WAIT_MSHR
+function free_slots(): 0..SLOTS;
+var n: 0..SLOTS;
+begin
+  n := 0;
+  for s: slot_t do
+    if !slot[s].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function free_mshrs(): 0..MSHRS;
+var n: 0..MSHRS;
+begin
+  n := 0;
+  for m: mshr_t do
+    if !mshr[m].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- A unit is a free MSHR with a free slot while the queue is empty, or a free queue slot.
 function units(): unit_t;
 var n: unit_t;
 begin
   n := 0;
   if !queue[0].valid then
-    for m: mshr_t do
-      if !mshr[m].valid then n := n + 1; end;
-    end;
+    n := free_mshrs();
+    if UNITS_COUNT_SLOTS & free_slots() < n then n := free_slots(); end;
   end;
   for q: queue_t do
     if !queue[q].valid then n := n + 1; end;
@@ -349,6 +399,25 @@ begin
   return exists n: mshr_t do
     n != m & mshr[n].valid & mshr[n].stale & mshr[n].line = mshr[m].line
   end;
+end;
+
+-- a filled slot that takes merges
+function line_fresh_fill(l: line_t): boolean;
+begin
+  return exists s: slot_t do
+    slot[s].valid & slot[s].filled & !slot[s].installed & !slot[s].stale & !slot[s].err
+    & slot[s].line = l
+  end;
+end;
+
+function line_filling(l: line_t): boolean;
+begin
+  return exists s: slot_t do slot[s].valid & !slot[s].installed & slot[s].line = l end;
+end;
+
+function line_answering(l: line_t): boolean;
+begin
+  return exists s: slot_t do slot[s].valid & slot[s].installed & slot[s].line = l end;
 end;
 
 function line_queued(l: line_t): boolean;
@@ -389,6 +458,7 @@ begin
        & waiters = 0
        & (forall v: res_t do freed[v] = 0 end)
        & (forall m: mshr_t do !mshr[m].valid end)
+       & (forall s: slot_t do !slot[s].valid end)
        & (forall q: queue_t do !queue[q].valid end)
        & (forall p: prt_t do !prt[p].valid end)
        & (forall t: wtrack_t do !wtrack[t].valid end)
@@ -521,6 +591,39 @@ begin
   undefine mshr[m].fence_wait;
   undefine mshr[m].stale;
   undefine mshr[m].behind;
+  undefine mshr[m].slot;
+end;
+
+procedure clear_slot(s: slot_t);
+begin
+  slot[s].valid := false;
+  undefine slot[s].line;
+  undefine slot[s].filled;
+  undefine slot[s].installed;
+  undefine slot[s].stale;
+  undefine slot[s].err;
+  undefine slot[s].data;
+  undefine slot[s].fence_wait;
+  undefine slot[s].behind;
+end;
+
+-- A new MSHR takes the first free slot.
+procedure take_slot(m: mshr_t; l: line_t; waited: boolean);
+var done: boolean;
+begin
+  done := false;
+  for s: slot_t do
+    if !done & !slot[s].valid then
+      slot[s].valid := true;
+      slot[s].line := l;
+      slot[s].filled := false;
+      slot[s].installed := false;
+      slot[s].fence_wait := waited;
+      mshr[m].slot := s;
+      done := true;
+    end;
+  end;
+  assert done "MSHR allocated with no free slot";
 end;
 
 procedure free_queue_head();
@@ -547,13 +650,21 @@ begin
       prt[p].line := l;
       prt[p].linked := false;
       undefine prt[p].mshr;
+      prt[p].filled := false;
+      undefine prt[p].slot;
       for m: mshr_t do
         if mshr[m].valid & !mshr[m].stale & mshr[m].line = l then
           prt[p].linked := true;
           prt[p].mshr := m;
         end;
       end;
-      prt[p].filled := false;
+      for x: slot_t do
+        if slot[x].valid & slot[x].filled & !slot[x].installed & !slot[x].stale
+           & !slot[x].err & slot[x].line = l then
+          prt[p].filled := true;
+          prt[p].slot := x;
+        end;
+      end;
       done := true;
     end;
   end;
@@ -603,6 +714,43 @@ begin
   end;
 end;
 
+-- The queue head takes a free MSHR and a free slot as soon as both exist, ahead of new misses.
+procedure queue_moves();
+var done: boolean;
+begin
+  done := false;
+  for m: mshr_t do
+    if !done & queue[0].valid & !mshr[m].valid & free_slots() > 0 then
+      take_slot(m, queue[0].line, queue[0].fence_wait);
+      mshr[m].valid := true;
+      mshr[m].line := queue[0].line;
+      mshr[m].ar_sent := false;
+      mshr[m].fence_wait := queue[0].fence_wait;
+      mshr[m].stale := false;
+      mshr[m].behind := false;
+      for p: prt_t do
+        if prt[p].valid & !prt[p].filled & !prt[p].linked & prt[p].line = queue[0].line then
+          prt[p].linked := true;
+          prt[p].mshr := m;
+        end;
+      end;
+      free_queue_head();
+      done := true;
+    end;
+  end;
+end;
+
+-- A slot frees once it has installed and owes no answer. Order waiters wait for this.
+procedure free_slot_if_done(x: slot_t);
+begin
+  if slot[x].installed
+     & !exists p: prt_t do prt[p].valid & prt[p].filled & prt[p].slot = x end then
+    clear_slot(x);
+    if ORDER_WAKES_ON_SLOT then give_back(RES_ORDER); end;
+    queue_moves();
+  end;
+end;
+
 -- START
 startstate
 begin
@@ -645,6 +793,7 @@ begin
   for l: line_t do
     cache[l].valid := false;
     undefine cache[l].data;
+    undefine cache[l].bad;
     mem[l] := 0;
     acked[l] := 0;
   end;
@@ -654,6 +803,10 @@ begin
     undefine ar[m].line;
     r[m].valid := false;
     undefine r[m].data;
+    undefine r[m].err;
+  end;
+  for s: slot_t do
+    clear_slot(s);
   end;
   for q: queue_t do
     queue[q].valid := false;
@@ -668,7 +821,7 @@ begin
     undefine prt[p].linked;
     undefine prt[p].mshr;
     undefine prt[p].filled;
-    undefine prt[p].data;
+    undefine prt[p].slot;
   end;
   for t: wtrack_t do
     wtrack[t].valid := false;
@@ -700,6 +853,7 @@ begin
   fq_count := 0;
   fence_busy := false;
   external_left := EXTERNAL;
+  errors_left := ERRORS;
   undefine ended;
 end;
 
@@ -755,6 +909,7 @@ begin
     case LD:
       l := warp[w].ops[i].line;
       if cache[l].valid then
+        assert !cache[l].bad "hit on a line installed from an errored read";
         hit := true;
       elsif line_queued(l) then
         load_queued := true;
@@ -762,6 +917,16 @@ begin
         res := RES_MSHR;
       elsif line_has_fresh_mshr(l) then
         if prt_free() then
+          prt_taken := true;
+          snapshot(w, i);
+          add_prt(w, i, l);
+        else
+          refused := true;
+          res := table_res;
+        end;
+      elsif MERGE_INTO_SLOT & line_fresh_fill(l) then
+        if prt_free() then
+          cover "merge into a filled slot" true;
           prt_taken := true;
           snapshot(w, i);
           add_prt(w, i, l);
@@ -785,9 +950,12 @@ begin
                    & room <= holds_of() + freed[RES_MSHR];
         cover "miss refused for a held unit" LINES < 3 | MSHRS > 1 | blocked & room > 0;
         placed := false;
-        if !blocked then
+        if !blocked & !queue[0].valid & free_slots() > 0 then
           for m: mshr_t do
             if !placed & !mshr[m].valid then
+              cover "MSHR allocated while a slot of its last line answers"
+                exists s: slot_t do slot[s].valid & slot[s].filled end;
+              take_slot(m, l, false);
               mshr[m].valid := true;
               mshr[m].line := l;
               mshr[m].ar_sent := false;
@@ -797,8 +965,12 @@ begin
               placed := true;
             end;
           end;
+        end;
+        if !blocked then
           for q: queue_t do
             if !placed & !queue[q].valid then
+              cover "miss queued for want of a slot"
+                LINES < 3 & ERRORS = 0 | free_mshrs() > 0 & free_slots() = 0;
               queue[q].valid := true;
               queue[q].line := l;
               queue[q].fence_wait := false;
@@ -827,6 +999,11 @@ begin
       l := warp[w].ops[i].line;
       if REFUSE_STORE_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
         store_queued := line_queued(l);
+        refused := true;
+        res := RES_ORDER;
+      elsif (REFUSE_WRITE_ON_SLOT & line_filling(l))
+            | (REFUSE_WRITE_ON_INSTALLED & line_answering(l)) then
+        cover "store refused for an installed slot that owes answers" !line_filling(l);
         refused := true;
         res := RES_ORDER;
       elsif wtrack[WTRACK - 1].valid then
@@ -858,6 +1035,11 @@ begin
       l := warp[w].ops[i].line;
       if REFUSE_ATOMIC_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
         cover "atomic refused behind a miss" true;
+        refused := true;
+        res := RES_ORDER;
+      elsif (REFUSE_WRITE_ON_SLOT & line_filling(l))
+            | (REFUSE_WRITE_ON_INSTALLED & line_answering(l)) then
+        cover "atomic refused for a slot" true;
         refused := true;
         res := RES_ORDER;
       elsif atomq[ATOMQ - 1].valid then
@@ -1169,71 +1351,103 @@ ruleset m: mshr_t do
   ==>
   begin
     r[m].valid := true;
+    r[m].err := false;
     r[m].data := mem[ar[m].line];
     ar[m].valid := false;
     undefine ar[m].line;
   end;
 
   -- R data of different IDs come back in any order; the model gives the last beat only.
-  -- The freed MSHR, or the queue slot of the head that takes it, is one allocation unit.
+  -- The MSHR frees and its slot takes the data and the requests.
   rule "R last beat"
     r[m].valid
   ==>
-  var l: line_t;
-  var v: ver_t;
+  var x: slot_t;
+  var before: unit_t;
   begin
     assert mshr[m].valid & mshr[m].ar_sent "R data for an MSHR that has no read out";
-    l := mshr[m].line;
-    v := r[m].data;
+    before := units();
+    x := mshr[m].slot;
+    assert slot[x].valid & !slot[x].filled "MSHR without its fill slot";
+    cover "stale MSHR answers a request" mshr[m].stale & exists p: prt_t do
+      prt[p].valid & prt[p].linked & prt[p].mshr = m end;
+    slot[x].filled := true;
+    slot[x].stale := mshr[m].stale;
+    slot[x].err := r[m].err;
+    slot[x].data := r[m].data;
+    slot[x].behind := mshr[m].behind;
     r[m].valid := false;
     undefine r[m].data;
-
-    if mshr[m].stale then
-      cover "stale MSHR answers a request" exists p: prt_t do
-        prt[p].valid & prt[p].linked & prt[p].mshr = m end;
-    else
-      assert !mshr[m].behind "data read before an invalidation installed";
-      cache[l].valid := true;
-      cache[l].data := v;
-    end;
+    undefine r[m].err;
     for p: prt_t do
       if prt[p].valid & prt[p].linked & prt[p].mshr = m then
         prt[p].filled := true;
-        prt[p].data := v;
+        prt[p].slot := x;
         prt[p].linked := false;
         undefine prt[p].mshr;
       end;
     end;
 
     free_mshr(m);
-    if queue[0].valid then
-      mshr[m].valid := true;
-      mshr[m].line := queue[0].line;
-      mshr[m].ar_sent := false;
-      mshr[m].fence_wait := queue[0].fence_wait;
-      mshr[m].stale := false;
-      mshr[m].behind := false;
-      for p: prt_t do
-        if prt[p].valid & !prt[p].filled & !prt[p].linked & prt[p].line = queue[0].line then
-          prt[p].linked := true;
-          prt[p].mshr := m;
-        end;
-      end;
-      free_queue_head();
+    queue_moves();
+    freed[RES_MSHR] := freed[RES_MSHR] + units() - before;
+    if !ORDER_WAKES_ON_SLOT then give_back(RES_ORDER); end;
+  end;
+
+end;
+
+-- An errored read returns a value that is never the line's.
+ruleset m: mshr_t do
+  rule "L2 reads line with an error"
+    ar[m].valid & errors_left > 0
+  ==>
+  begin
+    r[m].valid := true;
+    r[m].err := true;
+    r[m].data := 0;
+    errors_left := errors_left - 1;
+    ar[m].valid := false;
+    undefine ar[m].line;
+  end;
+end;
+
+-- FILL SLOTS
+ruleset x: slot_t do
+  -- The install takes any time after the last beat. A stale or errored slot installs nothing.
+  rule "slot installs"
+    slot[x].valid & slot[x].filled & !slot[x].installed
+  ==>
+  var before: unit_t;
+  begin
+    before := units();
+    slot[x].installed := true;
+    cover "errored line not installed" ERRORS = 0 | slot[x].err;
+    if !slot[x].stale & !(SKIP_ERROR_INSTALL & slot[x].err) then
+      assert !slot[x].behind "data read before an invalidation installed";
+      cache[slot[x].line].valid := true;
+      cache[slot[x].line].data := slot[x].data;
+      cache[slot[x].line].bad := slot[x].err;
     end;
-    give_back(RES_MSHR);
-    give_back(RES_ORDER);
+    free_slot_if_done(x);
+    freed[RES_MSHR] := freed[RES_MSHR] + units() - before;
   end;
 end;
 
 -- The fill buffer writes one request back at a time, so a request may stay long after its
--- MSHR has freed.
+-- MSHR has freed. The row read that serves the install serves the answers too, so no answer
+-- comes before the install.
 ruleset p: prt_t do
   rule "fill buffer answers"
-    prt[p].valid & prt[p].filled
+    prt[p].valid & prt[p].filled & slot[prt[p].slot].installed
   ==>
+  var x: slot_t;
+  var before: unit_t;
   begin
-    capture(prt[p].warp, prt[p].op, prt[p].data);
+    before := units();
+    x := prt[p].slot;
+    if !slot[prt[p].slot].err then
+      capture(prt[p].warp, prt[p].op, slot[prt[p].slot].data);
+    end;
     retire(prt[p].warp, prt[p].op);
     prt[p].valid := false;
     undefine prt[p].warp;
@@ -1242,8 +1456,10 @@ ruleset p: prt_t do
     undefine prt[p].linked;
     undefine prt[p].mshr;
     undefine prt[p].filled;
-    undefine prt[p].data;
+    undefine prt[p].slot;
     if TABLE_WAITS_ENTRY then give_back(RES_PRT); end;
+    free_slot_if_done(x);
+    freed[RES_MSHR] := freed[RES_MSHR] + units() - before;
   end;
 end;
 
@@ -1349,7 +1565,11 @@ begin
     (exists m: mshr_t do mshr[m].valid end) | (exists q: queue_t do queue[q].valid end);
   cover "aq fence waits for an atomic of its warp"
     exists a: atomq_t do atomq[a].valid & atomq[a].warp = fq[0].warp end;
+  cover "fence waits for a filled slot" exists x: slot_t do slot[x].valid & slot[x].filled end;
   fence_busy := true;
+  for x: slot_t do
+    if slot[x].valid then slot[x].fence_wait := true; end;
+  end;
   if FENCE_WAITS_MISSES then
     for m: mshr_t do
       if mshr[m].valid then mshr[m].fence_wait := true; end;
@@ -1369,6 +1589,7 @@ end;
 rule "fence completes"
   fence_busy
   & (forall m: mshr_t do !(mshr[m].valid & mshr[m].fence_wait) end)
+  & (forall x: slot_t do !(FENCE_WAITS_SLOTS & slot[x].valid & slot[x].fence_wait) end)
   & (forall q: queue_t do !(queue[q].valid & queue[q].fence_wait) end)
   & (forall t: wtrack_t do !(wtrack[t].valid & wtrack[t].fence_wait) end)
   & (forall a: atomq_t do !(atomq[a].valid & atomq[a].fence_wait) end)
@@ -1383,6 +1604,13 @@ begin
     if mshr[m].valid then
       if STALE_ON_INVALIDATE then mshr[m].stale := true; end;
       if r[m].valid & r[m].data < mem[mshr[m].line] then mshr[m].behind := true; end;
+    end;
+  end;
+  for x: slot_t do
+    if slot[x].valid & slot[x].filled & !slot[x].installed then
+      cover "filled slot not installed at an invalidation" true;
+      if STALE_SLOT_ON_INVALIDATE then slot[x].stale := true; end;
+      if slot[x].data < mem[slot[x].line] then slot[x].behind := true; end;
     end;
   end;
   raise_floor(fq[0].warp);
@@ -1435,7 +1663,34 @@ invariant "one fresh MSHR or queued miss per line"
 
 invariant "no line is installed while it has a fresh miss"
   forall l: line_t do
-    cache[l].valid -> !line_has_fresh_mshr(l) & !line_queued(l)
+    cache[l].valid -> !line_has_fresh_mshr(l) & !line_queued(l) & !line_fresh_fill(l)
+  end;
+
+-- A filled slot that has not installed takes the line's merges, as a fresh MSHR does.
+invariant "a fresh slot before its install is the line's only fresh miss"
+  forall l: line_t do
+    line_fresh_fill(l) -> !line_has_fresh_mshr(l) & !line_queued(l)
+  end
+  & forall x: slot_t do forall y: slot_t do
+    (x != y & slot[x].valid & slot[x].filled & !slot[x].installed & !slot[x].stale
+     & slot[y].valid & slot[y].filled & !slot[y].installed & !slot[y].stale)
+    -> slot[x].line != slot[y].line
+  end end;
+
+invariant "every open MSHR has its own empty slot"
+  forall m: mshr_t do
+    mshr[m].valid
+    -> slot[mshr[m].slot].valid & !slot[mshr[m].slot].filled
+       & slot[mshr[m].slot].line = mshr[m].line
+       & forall n: mshr_t do (n != m & mshr[n].valid) -> mshr[n].slot != mshr[m].slot end
+  end
+  & forall x: slot_t do
+    (slot[x].valid & !slot[x].filled) -> exists m: mshr_t do mshr[m].valid & mshr[m].slot = x end
+  end;
+
+invariant "no fresh slot holds data older than an invalidation"
+  forall x: slot_t do
+    (slot[x].valid & slot[x].filled & !slot[x].installed & !slot[x].stale) -> !slot[x].behind
   end;
 
 -- A load merges only into a fresh MSHR, and only a fresh MSHR installs, so this and the
@@ -1451,6 +1706,10 @@ invariant "pending requests wait on the miss of their own line until filled"
     (prt[p].valid & !prt[p].filled)
     -> (prt[p].linked & mshr[prt[p].mshr].valid & mshr[prt[p].mshr].line = prt[p].line)
        | (!prt[p].linked & line_queued(prt[p].line))
+  end
+  & forall p: prt_t do
+    (prt[p].valid & prt[p].filled)
+    -> slot[prt[p].slot].valid & slot[prt[p].slot].filled & slot[prt[p].slot].line = prt[p].line
   end;
 
 -- The fence that marks an MSHR stale has waited for the older stale MSHRs, so the L1D keeps
