@@ -1896,14 +1896,16 @@ invariant "no line is installed while it has a fresh miss"
     cache[x].valid -> !line_has_fresh_mshr(x) & !line_queued(x) & !line_fresh_fill(x)
   end;
 
--- A filled slot that has not installed takes the line's merges, as a fresh MSHR does.
+-- A filled slot that has not installed takes the line's merges, as a fresh MSHR does. A stale
+-- or errored slot takes none, so a new miss may open beside it.
 invariant "a fresh slot before its install is the line's only fresh miss"
   forall x: line_t do
     line_fresh_fill(x) -> !line_has_fresh_mshr(x) & !line_queued(x)
   end
   & forall s: slot_t do forall t: slot_t do
     (s != t & slot[s].valid & slot[s].filled & !slot[s].installed & !slot[s].stale
-     & slot[t].valid & slot[t].filled & !slot[t].installed & !slot[t].stale)
+     & !slot[s].err & slot[t].valid & slot[t].filled & !slot[t].installed
+     & !slot[t].stale & !slot[t].err)
     -> slot[s].line != slot[t].line
   end end;
 

@@ -1666,14 +1666,16 @@ invariant "no line is installed while it has a fresh miss"
     cache[l].valid -> !line_has_fresh_mshr(l) & !line_queued(l) & !line_fresh_fill(l)
   end;
 
--- A filled slot that has not installed takes the line's merges, as a fresh MSHR does.
+-- A filled slot that has not installed takes the line's merges, as a fresh MSHR does. A stale
+-- or errored slot takes none, so a new miss may open beside it.
 invariant "a fresh slot before its install is the line's only fresh miss"
   forall l: line_t do
     line_fresh_fill(l) -> !line_has_fresh_mshr(l) & !line_queued(l)
   end
   & forall x: slot_t do forall y: slot_t do
     (x != y & slot[x].valid & slot[x].filled & !slot[x].installed & !slot[x].stale
-     & slot[y].valid & slot[y].filled & !slot[y].installed & !slot[y].stale)
+     & !slot[x].err & slot[y].valid & slot[y].filled & !slot[y].installed
+     & !slot[y].stale & !slot[y].err)
     -> slot[x].line != slot[y].line
   end end;
 
