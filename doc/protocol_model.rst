@@ -33,8 +33,27 @@ pending-request table can wait for good, because the notes wake it only by MSHR 
 table can be full of filled requests that wait for the writeback while no MSHR is open (trace
 P). The model passes with such a load waiting for a freed table entry instead
 (``TABLE_WAITS_ENTRY``). The RTL does not reach the case, because the table has as many entries
-as the LSU has line tags, which the model leaves out (see trace P). The pipeline model answers
-every filled request in the cycle after its fill, so it cannot reach this case either.
+as the LSU has line tags, which the model leaves out (see trace P). The pipeline model now
+stalls a load that finds no free line tag, as the LSU does, so it cannot reach this case either.
+
+Last, the L1D moved to fill slots, and both models now have them. An MSHR frees at its last beat
+and hands its line, its data and the answers still owed to the fill slot it took at allocation.
+The slot installs the line and answers the requests, and a load miss merges into it until it
+installs. A store or atomic is refused while its line has a slot, installed or not, and a FENCE
+waits for the slots present at its start. Both models pass with these rules. They found three
+points that the plan left open and that the L1D must follow:
+
+- An invalidation must also mark stale a slot that has its data but has not installed. In the
+  pipeline that is the slot of an MSHR whose last beat falls in the invalidation cycle, because
+  the slot installs in the next cycle, after the invalidation (trace R).
+- Order waiters must be woken when a slot frees. A store refused for a slot whose MSHR has
+  already freed otherwise waits for good (trace S).
+- The allocation units of ``WAIT_MSHR`` must count slots. A unit is a free MSHR with a free
+  slot, and ``wake_count[WAIT_MSHR]`` counts the units gained in a cycle rather than the MSHRs
+  freed.
+
+The refusal of a store in the cycle that its slot installs is the case of DR-80 of the design
+review (trace Q).
 
 Message model
 -------------
@@ -58,26 +77,27 @@ full is held at the L1D input, which blocks every warp's line requests until the
 room. An acceptance is seen by the scheduler in the same step and raises the warp's
 oldest-unaccepted count.
 
-A refusal joins the LSU's waiters as the youngest of its resource, unless it is
-``WAIT_BEHIND``, and travels to the scheduler as a message that carries its instruction's
-number. The scheduler makes it a replay entry. A ``WAIT_BEHIND`` entry is woken once its number
-is the oldest unaccepted one, and an entry on an L1D resource is woken by ``wake[l]``, which
-is a second message and arrives with the refusal or after it. A woken entry replays into a
-collector unit. The L1D's frees are counted per resource (an MSHR free counts one allocation
-unit and one order wake, a B response one write-tracker wake, a written-back pending request
-one table wake), and a later step of the LSU applies the counts not yet applied to the oldest
-waiters and to every order waiter. A woken waiter holds its resource until its replay is
-decided, and for the MSHR resource that hold reserves an allocation unit. A replay that takes
-no entry of the resource it was woken for, or whose entry is dropped, gives the wake back to
-the count. The abort of a warp may rise while it has an unaccepted instruction (``ABORTS``
-warps in all). The scheduler then drops its entries and every refusal of the warp that
-arrives, and the LSU clears the warp's waiter record and gives back its hold in the same step.
+A refusal joins the LSU's waiters as the youngest of its resource, unless it is ``WAIT_BEHIND``,
+and travels to the scheduler as a message that carries its instruction's number. The scheduler
+makes it a replay entry. A ``WAIT_BEHIND`` entry is woken once its number is the oldest
+unaccepted one, and an entry on an L1D resource is woken by ``wake[l]``, which is a second
+message and arrives with the refusal or after it. A woken entry replays into a collector unit.
+The L1D's frees are counted per resource (the allocation units gained by an MSHR free, a slot
+free or a queue move, one order wake per slot free, a B response one write-tracker wake, a
+written-back pending request one table wake), and a later step of the LSU applies the counts not
+yet applied to the oldest waiters and to every order waiter. A woken waiter holds its resource
+until its replay is decided, and for the MSHR resource that hold reserves an allocation unit. A
+replay that takes no entry of the resource it was woken for, or whose entry is dropped, gives
+the wake back to the count. The abort of a warp may rise while it has an unaccepted instruction
+(``ABORTS`` warps in all). The scheduler then drops its entries and every refusal of the warp
+that arrives, and the LSU clears the warp's waiter record and gives back its hold in the same
+step.
 
 FENCEs and the fences of aq atomics enter one fence queue in order (four entries, as in the
-LSU). The L1D runs the head alone. When it starts it marks the MSHRs, queued misses, writes and
-atomics present, and it completes, invalidates every line and retires its instruction once all
-of them are gone. An aq atomic queues its fence when its response arrives and retires at the
-fence's completion.
+LSU). The L1D runs the head alone. When it starts it marks the MSHRs, fill slots, queued
+misses, writes and atomics present, and it completes, invalidates every line and retires its
+instruction once all of them are gone. An aq atomic queues its fence when its response arrives
+and retires at the fence's completion.
 
 The completion also marks every open MSHR stale. A stale MSHR still sends its AR, answers the
 requests that merged into it before and frees as any other, but it installs nothing and takes
@@ -88,8 +108,16 @@ they wait on, so that the fill of a stale MSHR answers only its own requests. An
 its AR only while no other MSHR of its line is stale. A stale MSHR frees at its last beat in
 this model, so the hold ends when the stale MSHR has its data, as in the L1D.
 
+An MSHR and a fill slot are taken together, by a new miss or by the miss-queue head, which
+takes them as soon as both are free. The R last beat frees the MSHR and gives its data, its
+stale bit and its pending requests to the slot. The slot installs its line at any later step,
+unless it is stale or errored, and takes merges only until then. The fill buffer answers a
+slot's requests at any later step after the install, one step each, and the slot frees with its
+last answer. A completing fence marks stale every slot that has its data and has not installed.
+
 The AXI read channel has one outstanding read per MSHR ID. The L2 reads the line when it
-takes the AR, and the R data of different IDs return in any order. Writes use one ID, so the
+takes the AR, and the R data of different IDs return in any order. In the error runs one read
+returns an error, with a value that is never the line's. Writes use one ID, so the
 L2 performs them and answers them in order, and the write tracker frees in order. The atomic
 port is in order. Another core may write any line at any time, which exercises the FENCE and
 aq rules.
@@ -105,8 +133,10 @@ Pipeline model
 --------------
 
 One firing of the clock rule is one core cycle. Its inputs are the warp whose oldest collected
-instruction enters the tag stage, an R last beat, a B response and an atomic response. Issue,
-replay, an abort and the L2's work happen between cycles.
+instruction enters the tag stage, an R last beat, a B response, an atomic response and the
+writeback grant of the fill engine. Issue, replay, an abort and the L2's work happen between
+cycles. A load enters the tag stage only while the loads in the pending-request table and the
+decide stage leave a line tag free, since the table has one entry per tag.
 
 Each warp issues a nondeterministic sequence of loads, stores, atomics, atomics with aq and
 FENCEs, numbered in issue order. A warp issues while fewer than four of its memory
@@ -124,17 +154,21 @@ and it stays high.
 In each cycle the model does the following, reading every table as it stood at the start of the
 cycle:
 
-- an R last beat frees its MSHR, installs the line and moves the MSHR's pending requests into
-  the fill buffer, which answers them in the next cycle;
+- an R last beat frees its MSHR and gives its data and pending requests to the MSHR's slot;
+- a slot filled in the previous cycle installs its line, unless it is stale or errored, and
+  takes no merge after this cycle;
+- with the writeback granted, one request filled in an earlier cycle is answered;
 - a B or atomic response frees its entry and lowers the AR hold count of the MSHR of its line;
 - an MSHR whose hold count is zero and whose line has no other stale MSHR sends its AR (at
   the earliest the cycle after allocation);
-- the miss-queue head takes a free MSHR;
-- the running fence completes and invalidates every line once every MSHR, queued miss, write
-  and atomic that it marked at its start has gone in an earlier cycle, or else the queue head
-  starts if no fence is running;
+- the miss-queue head takes a free MSHR and a free slot;
+- the running fence completes and invalidates every line once every MSHR, slot, queued miss,
+  write and atomic that it marked at its start has gone in an earlier cycle, or else the queue
+  head starts if no fence is running;
 - an invalidation marks stale the MSHRs that were open at the start of its cycle and are still
-  open at its end (an MSHR allocated in that cycle stays fresh, because its AR leaves later);
+  open at its end (an MSHR allocated in that cycle stays fresh, because its AR leaves later),
+  and the slot filled in its cycle;
+- a slot that has installed and owes no answer frees, and counts one order wake;
 - the decide stage takes the request that was in the tag stage in the previous cycle. A request
   whose instruction is not its warp's oldest unaccepted one is refused with ``WAIT_BEHIND`` and
   changes no table. Any other is accepted or refused by the L1D. An acceptance raises the warp's
@@ -152,7 +186,7 @@ An atomic that finds the atomic queue full stays in the decide stage, and the ta
 nothing new, until the queue has room. The line valid bits take a store's eviction first, then
 the install, then the invalidation, so an invalidation also removes a line installed in its
 cycle. The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request
-table, miss queue, write tracker, atomic tracker, fill buffer), the fence queue, the LSU's
+table, miss queue, fill slots, write tracker, atomic tracker), the fence queue, the LSU's
 waiter list and holds, and the replay entries of the scheduler.
 
 The allocation units and their holds follow the microarchitecture notes (Held resources).
@@ -163,9 +197,10 @@ The allocation units and their holds follow the microarchitecture notes (Held re
    * - Quantity
      - Value in the model
    * - Allocation units
-     - free MSHRs while the miss queue is empty, plus free queue slots
+     - the lesser of the free MSHRs and the free fill slots while the miss queue is empty, plus
+       free queue slots
    * - ``wake_count[WAIT_MSHR]``
-     - MSHRs freed in the previous cycle
+     - units gained in the previous cycle, not counting the unit that a miss took in it
    * - Reserved units
      - holds, plus the count reported in the cycle
    * - Hold
@@ -187,7 +222,11 @@ reused while its read is outstanding).
 
 - Ownership: no line has two fresh MSHRs, two queued misses or one of each, no line is
   installed while it has a fresh MSHR or a queued miss, and every pending request waits on the
-  miss of its own line. Stale MSHRs are left out, so a line may have any number of them.
+  miss of its own line. Stale MSHRs are left out, so a line may have any number of them. A fresh
+  slot that has its data and has not installed is the only fresh miss of its line, every open
+  MSHR has a slot of its own line that no other MSHR has, and every filled request is owed by
+  a slot of its own line.
+- Errors: no load hits a line installed from an errored read.
 - Data: a load or atomic returns the value of the latest store or atomic of its thread to
   that word, or a later value. It returns no value from a later access of its thread, and a
   later load of the thread never returns an older value than an earlier one.
@@ -196,11 +235,11 @@ reused while its read is outstanding).
   fence completed and invalidated the cache. This is the L1D's rule. For a FENCE it is also the
   interface specification's, and for an aq atomic it implies the specification's (the L2 at
   the atomic's response).
-- Stale data: at each invalidation the checker marks the open MSHRs whose read data are older
-  than the L2 (the line was written between the L2's read and the invalidation). No marked MSHR
-  is fresh, and none installs its line, so data read before an invalidation reach only the
-  requests accepted before it. No line has two stale MSHRs, which lets the L1D record a single
-  stale MSHR for each held AR.
+- Stale data: at each invalidation the checker marks the open MSHRs and the filled slots not yet
+  installed whose read data are older than the L2 (the line was written between the L2's read
+  and the invalidation). No marked MSHR or slot is fresh, and none installs its line, so data
+  read before an invalidation reach only the requests accepted before it. No line has two stale
+  MSHRs, which lets the L1D record a single stale MSHR for each held AR.
 - Atomics seen by other warps: a load accepted after an atomic's response has arrived
   returns that atomic's result or a later value (the row of the interface specification's
   table for an atomic and a load miss of other warps).
@@ -238,6 +277,13 @@ whose data are older than the invalidation, a load miss beside a stale MSHR of i
 (queued at one MSHR, a second MSHR at two) and an AR held behind a stale MSHR of its line (hit
 trivially at one MSHR).
 
+The covers of the fill slots are a merge into a filled slot, an MSHR allocated while a slot of
+its previous line still answers, a store refused for an installed slot that owes answers (the
+case of DR-80), an atomic refused for a slot, a fence that waits for a filled slot, a filled
+slot not installed at an invalidation, an errored line not installed, and a miss queued for
+want of a slot while an MSHR is free (reached only with a third line or an error). The
+pipeline model also covers an answer held after its slot installed.
+
 The covers of the order and replay rules are a request refused behind an older refusal, two
 instructions of one warp in the tag and decide stages, a ``WAIT_BEHIND`` entry woken in the
 cycle after the acceptance before it, a refusal woken in its decision cycle and at its arrival,
@@ -260,97 +306,102 @@ case is not reached.
 Sizes and results
 -----------------
 
-Every configuration has two warps of one thread, one word per line, a write tracker of one
-entry, one atomic in flight and a fence queue of four entries. Both models issue up to two
-instructions per warp, the second before the first is accepted, four in all unless the table
-says otherwise. The default
-configuration is the one in the files, with one write by another core and no abort.
-``make model`` runs every row of the table except the pipeline model with two MSHRs.
+Every configuration has two warps of one thread, one word per line, one fill slot more than
+MSHRs, a write tracker of one entry, one atomic in flight and a fence queue of four entries.
+Both models issue up to two instructions per warp, the second before the first is accepted,
+four in all unless the table says otherwise. The default configuration is the one in the files,
+with one write by another core, no abort and no errored read. ``make model`` runs every row of
+the table except the pipeline model with two MSHRs.
 
 .. list-table::
    :header-rows: 1
 
    * - Model and configuration
      - Lines
-     - MSHRs, queue, pending requests
+     - MSHRs, slots, queue, pending requests
      - Instructions
      - States
      - Time
-     - Memory
    * - Message, default
      - 2
-     - 1, 1, 3
+     - 1, 2, 1, 3
      - 2 per warp
-     - 3,041,424
-     - 117 s
-     - 276 MB
+     - 3,784,329
+     - 96 s
    * - Message, two MSHRs (``MSHRS: 2``)
      - 2
-     - 2, 1, 3
+     - 2, 3, 1, 3
      - 2 per warp
-     - 3,163,908
-     - 143 s
-     - 350 MB
+     - 3,949,552
+     - 148 s
    * - Message, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
-     - 1, 1, 3
+     - 1, 2, 1, 3
      - 3 in all
-     - 587,778
-     - 20 s
-     - 57 MB
+     - 700,887
+     - 19 s
+   * - Message, error (``ERRORS: 1``)
+     - 2
+     - 1, 2, 1, 3
+     - 2 per warp
+     - 6,632,212
+     - 189 s
    * - Pipeline, default
      - 2
-     - 1, 1, 3
+     - 1, 2, 1, 3
      - 2 per warp
-     - 1,147,065
-     - 74 s
-     - 107 MB
+     - 1,619,811
+     - 96 s
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
-     - 1, 1, 3
+     - 1, 2, 1, 3
      - 3 in all
-     - 339,263
-     - 19 s
-     - 33 MB
+     - 438,040
+     - 31 s
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
-     - 1, 1, 3
+     - 1, 2, 1, 3
      - 2 per warp
-     - 341,401
-     - 19 s
-     - 33 MB
-   * - Pipeline, two MSHRs (``MSHRS: 2``, ``LINES: 3``, ``PRT: 4``, ``INFLIGHT: 1``)
-     - 3
-     - 2, 1, 4
-     - 2 per warp, one in flight
-     - 2,252,041
-     - 368 s
-     - 232 MB
+     - 490,972
+     - 30 s
+   * - Pipeline, error (``ERRORS: 1``)
+     - 2
+     - 1, 2, 1, 3
+     - 2 per warp
+     - 2,476,992
+     - 173 s
 
 All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
-reach by its sizes is hit trivially there, as said above. The pipeline model with two MSHRs
-was run with one instruction in flight per warp (``INFLIGHT: 1``) and still took more than five
-minutes, so it is left out of ``make model``. That run found no error, but the two covers of
-held units, which need three lines at one MSHR, were not hit. They were then made trivial at
-two MSHRs, and the run was not repeated. The pipeline's abort configuration has three
-instructions in all, because at four the abort run had explored 3.3 million states in more than
-five minutes when it stopped on trace O. The three-line configuration has no write by another
-core, because with one it had explored 1.2 million states after three and a half minutes with
-its queue of unexplored states still growing, and it was stopped. A fresh miss refused because
-the free units are held needs three lines and four loads, so only the three-line run reaches
-it.
+reach by its sizes is hit trivially there, as said above. The times are those of one ``make
+model JOBS=2`` run, with two checker threads on an 8-thread machine shared with other jobs, so
+they vary between runs. Separate runs of the two defaults under ``/usr/bin/time`` used 397 MB
+(message, 123 s) and 190 MB (pipeline, 148 s).
 
-The message model's abort configuration has three instructions in all for the same reason
-(see what the models leave out). The times are those of one ``make model JOBS=2`` run, with two
-checker threads on an 8-thread machine shared with other jobs, so they vary between runs. The
-memory figures come from separate runs of the same configurations under ``/usr/bin/time``
-(for the message model with the same state counts, at 218 s, 170 s and 24 s). Rumur reports
-every message-model row with no error and every cover hit. Without the stale MSHR's AR hold
-(``HOLD_AR_FOR_STALE: false``) the message model with two MSHRs stopped on trace M after
-1,491,712 states (69 s with one checker thread, measured on the message model of one
-instruction per warp at three lines), and that run was not repeated on the present model. The
-pipeline's two-MSHR configuration also sets ``LINES: 3`` and ``PRT: 4``, because with two lines
-and two MSHRs no miss is ever queued.
+Fill slots made the message model larger. With every step of a slot (install, each answer, its
+free and the queue move it allows) a rule of its own, the default explored 7,581,829 states in
+390 s, past five minutes. The present model frees a slot in the step of its last answer or of
+its install, moves the queue head in the step that frees the MSHR or slot it needs, and answers
+a request only after its slot has installed, because in the L1D one row read serves the
+install and the answers and the queue head takes the next MSHR in the next cycle. These only
+remove orders that the design does not have. Both models passed the larger form too, the
+message model as above (every cover hit, no error) and the pipeline model as it is.
+
+The pipeline model with two MSHRs was last run before fill slots, with one instruction in flight
+per warp (``INFLIGHT: 1``), three lines and four pending requests. It explored 2,252,041
+states in 368 s, past five minutes, and found no error, so it is left out of ``make model``,
+and it was not run with fill slots. The abort configurations have three instructions in all,
+because at four the pipeline's abort run (before fill slots) had explored 3.3 million states in
+more than five minutes when it stopped on trace O. The three-line configuration has no write
+by another core, because with one it had explored 1.2 million states after three and a half
+minutes (before fill slots) with its queue of unexplored states still growing. A fresh miss
+refused because the free units are held needs three lines and four loads, and a miss queued for
+want of a slot needs three lines or an errored read, so only the three-line and error runs
+reach them.
+
+Without the stale MSHR's AR hold (``HOLD_AR_FOR_STALE: false``) the message model with two
+MSHRs stopped on trace M after 1,491,712 states (69 s with one checker thread, measured on the
+message model of one instruction per warp at three lines), and that run was not repeated on
+the present model.
 
 Each run was made with these commands, from the repository root:
 
@@ -365,8 +416,7 @@ Each run was made with these commands, from the repository root:
 The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
 changing the constants with ``sed`` in a copy of the model in the build folder, checks that
 each ``sed`` changed the expected number of lines, and then runs every configuration. It took
-9 minutes 50 seconds in all at a load average of about 7, 392 s of it checking and the rest
-compiling.
+14 minutes 56 seconds in all, 782 s of it checking and the rest compiling.
 Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
 every cover is hit.
 
@@ -472,6 +522,52 @@ report another symptom of the same fault.
        (``TABLE_WAITS_ENTRY``)
      - Message
      - Deadlock (trace P, 75,615 states)
+   * - A store or atomic to a line with a slot that has not installed is refused
+       (``REFUSE_WRITE_ON_SLOT``)
+     - Both
+     - A load returns a value before its thread's earlier store reached memory (trace Q, 100,130
+       states in the pipeline, 72,743 in the message model)
+   * - An invalidation marks stale a filled slot that has not installed
+       (``STALE_SLOT_ON_INVALIDATE``)
+     - Both
+     - A fresh slot holds data older than an invalidation (trace R, 677,846 states in the
+       pipeline, 89,502 in the message model)
+   * - A slot free wakes every order waiter (``ORDER_WAKES_ON_SLOT``)
+     - Both
+     - Deadlock (trace S, 576,452 states in the pipeline, 1,256,335 in the message model)
+   * - A load merges into a filled slot until it installs (``MERGE_INTO_SLOT``)
+     - Both
+     - A line installed while it has a fresh MSHR (pipeline, 15,833 states), and a second fresh
+       miss beside a filled slot (message, 7,200 states)
+   * - A unit needs a free MSHR and a free slot (``UNITS_COUNT_SLOTS``)
+     - Message
+     - More units reserved than are free (1,782,174 states)
+   * - A load enters the tag stage only with a free line tag (``LOAD_NEEDS_TAG``)
+     - Pipeline
+     - Deadlock, trace P in the pipeline, now that answers can be held (1,268,303 states)
+   * - An errored line is never installed (``SKIP_ERROR_INSTALL``, with ``ERRORS: 1``)
+     - Both
+     - A line installed while it has a fresh MSHR, because a load decided after the last beat
+       took a new MSHR beside the errored slot, which takes no merge (16,597 states in the
+       pipeline, 16,807 in the message model)
+
+The fill-slot rows were run on the present models with one checker thread, at the default
+size unless the row says otherwise, and each failure came within 160 seconds. Two parts of the
+plan's rules are not needed by the checker, and the design keeps them:
+
+- ``REFUSE_WRITE_ON_INSTALLED``, the refusal of a store or atomic while an installed slot still
+  owes answers. Without it both models pass every property (1,856,295 states in the pipeline,
+  4,200,377 in the message model), and only the cover of such a refusal is not hit. The slot
+  takes no merge after its install and the store evicts the line, so a later load of the
+  thread misses and reads the L2 behind the store. The refusal costs a delay only.
+- ``FENCE_WAITS_SLOTS``, the wait of a FENCE for the slots present at its start. Without it
+  the message model passes (4,286,896 states), because the invalidation turns stale every slot
+  that has not installed, and a slot that has installed is removed by the invalidation.
+  The pipeline passes without it as well (1,690,456 states).
+
+``UNITS_COUNT_SLOTS`` passes in the pipeline at the default size (1,619,885 states), where a
+slot never binds. With one errored read (``ERRORS: 1``) a slot binds, and the pipeline then
+fails on a unit count that falls without an allocation (737,066 states, 74 s).
 
 The message-model rows above the order and replay rules were run on the message model of one
 instruction per warp and have not been run again on the present one. The five rows of the
@@ -544,15 +640,14 @@ of other warps holds as written.
   write-tracker wake, and, with ``TABLE_WAITS_ENTRY``, a written-back pending request counts
   one wake of the table. A waiter on the table holds no unit, and its replay gives the wake back
   unless it takes a table entry.
-- In the pipeline model, ``wake_count[WAIT_MSHR]`` counts the MSHRs freed, one allocation unit
-  each, as the microarchitecture notes now give it. The LSU keeps the waiters, and a refusal
+- In the pipeline model, ``wake_count[WAIT_MSHR]`` counts the allocation units gained in the
+  previous cycle (see Fill slots below). The LSU keeps the waiters, and a refusal
   joins them as the youngest in its decision cycle, in which the count of the frees of the
   previous cycle is applied. The wake and the refusal reach the scheduler one cycle later.
 - The decide stage sees the tables as the previous cycle left them. The tag stage's compares
   are corrected with that cycle's allocation, install, eviction, invalidation, queue move,
   MSHR free and write or atomic free.
-- A load that merges into an MSHR in the cycle of its last beat enters the fill buffer with
-  that fill.
+- A load that merges into an MSHR in the cycle of its last beat is owed by that MSHR's slot.
 - A load whose line has a queued miss is refused for ``WAIT_MSHR`` rather than merged, so each
   line has at most one queued miss and a queued miss has exactly one pending request.
 - The miss-queue head takes any free MSHR in every cycle, ahead of new misses, and a new miss
@@ -560,9 +655,9 @@ of other warps holds as written.
 - An MSHR counts the writes and atomics to its line that are still unanswered when it is
   allocated or its queued miss moves, leaving out any answered in that cycle. Its AR leaves
   when the count reaches zero.
-- A FENCE completes at the earliest in the cycle after its last MSHR frees, so its
-  invalidation comes after that MSHR's install. The invalidation is applied after the install
-  of its own cycle, so no line installed in that cycle survives it.
+- A FENCE completes at the earliest in the cycle after its last MSHR or slot frees. The
+  invalidation is applied after the install of its own cycle, so no line installed in that cycle
+  survives it.
 - The L1D keeps in-flight atomics in order, for their in-order responses and for the AR holds.
   When that tracker is full the atomic is held at the L1D input, not refused.
 - A line request's acceptance reaches the scheduler no later than its first writeback. In the
@@ -605,11 +700,51 @@ abort, Held resources), in the form the model has. The others are readings of th
   dropped with its hold given back, and only a warp that is not aborting must have a waiting
   entry for a wake or a wake for a waiting entry.
 
-Two points are left to the RTL. The fill buffer must hold a line until every request merged
-into it has been written back, because R data cannot be held back. The models give each
-pending request its own copy of the data. The depth of the atomic tracker (16 in the RTL) is
-a free choice, because a full tracker only holds the input until an atomic response
-arrives.
+The depth of the atomic tracker (16 in the RTL) is left to the RTL. It is a free choice,
+because a full tracker only holds the input until an atomic response arrives.
+
+Fill slots
+~~~~~~~~~~
+
+The plan gives the fill slots in outline (an MSHR freed at its last beat, a slot taken at
+allocation that holds the data, the answers and the install, merges until the install, stores
+and atomics refused on a line with a slot, FENCE waiting for slots, no install of an errored
+line). Writing the models needed these rules besides. The first three are faults of the plan,
+which the checker finds without them. The others are readings of the plan.
+
+- An invalidation marks stale every MSHR open at the start of its cycle and still open at its
+  end, as before, and every slot that has its data and has not installed at the end of its
+  cycle. In the pipeline that is exactly the slot of an MSHR whose last beat falls in the
+  invalidation cycle. A stale slot answers its requests and frees as any other, installs
+  nothing and takes no merge. Without this rule a slot installs data read before the
+  invalidation (trace R, ``STALE_SLOT_ON_INVALIDATE``).
+- Order waiters are woken when a slot frees, with the count equal to the number of warps as
+  before. An MSHR free no longer wakes them, because the line stays refused while its slot
+  lives. Without this rule a store refused for a slot whose MSHR has freed waits for good
+  (trace S, ``ORDER_WAKES_ON_SLOT``).
+- An allocation unit of ``WAIT_MSHR`` is a free MSHR with a free slot while the miss queue is
+  empty, or a free queue slot, so the units are the lesser of the free MSHRs and the free
+  slots, plus the free queue slots. ``wake_count[WAIT_MSHR]`` is the number of units gained in
+  the previous cycle, not counting the unit a miss took in it. An MSHR free gains a unit only
+  if a slot is free, and a slot free gains one only if an MSHR is free. The design has eight
+  more slots than MSHRs, so the slots bind only while answers are held. Without slots in the
+  count, a held replay can find its MSHR free and no slot (``UNITS_COUNT_SLOTS``).
+- A slot installs its line in the cycle after the last beat, from the one row read that also
+  serves the answers, and from that cycle takes no merge. A stale or errored slot installs
+  nothing and takes no merge at all, so a new miss of its line may open beside it. A load miss
+  to the line after that cycle hits, or, if the line was invalidated or never installed, takes a
+  new MSHR and slot beside the old slot.
+- The fill engine answers one request a cycle, from the cycle of the install on, and may be
+  held by the writeback port for any number of cycles. A slot frees at the end of the cycle in
+  which it has installed and owes no answer, and is free for allocation from the next cycle.
+- The miss-queue head needs a free MSHR and a free slot. A new miss joins the queue when either
+  is lacking, even with an MSHR free.
+- A store or atomic to a line whose slot has installed and still owes answers is refused, as the
+  plan gives. The checker does not need this part of the rule, because the slot takes no
+  merge after its install and the store evicts the line (see the removal runs), but it costs
+  only a delay and keeps one line rule for stores and atomics.
+- An errored answer carries no value, and an errored slot frees as any other. A load after it
+  misses and reads the line again.
 
 Comparison with the RTL
 -----------------------
@@ -625,7 +760,9 @@ MSHRs, compared later, made the message model with two MSHRs fail (trace M), and
 a fresh MSHR's AR behind a stale one was then added to the RTL and to both models.
 
 The flow with several memory instructions per warp was modelled from the microarchitecture
-notes alone (Memory instructions, LSU and L1D), and no RTL of it was read. The rows below
+notes alone (Memory instructions, LSU and L1D), and no RTL of it was read. The fill slots were
+modelled from the plan of the core (its L1D section) and the design review's rows DR-80 to
+DR-82, and no RTL of them was read. The rows below
 describe the flow of one instruction per warp, and the scheduler rows no longer match either
 model.
 
@@ -1007,9 +1144,10 @@ P. A load refused for a full table of filled requests is never woken.
    last MSHR has freed, because the fill buffer writes back one request a cycle and the
    collector may take a writeback late. At full size 64 filled requests take at least 64 cycles
    to drain. If the other warps of the CTA then wait at a barrier for warp 0, the core hangs.
-   The pipeline model answers every filled request in the cycle after its fill, where
-   ``REFUSAL_JOINS_WAKE`` already covers a refusal in that cycle, so it cannot reach this
-   case. The message model passes with a waiter on the table woken by written-back requests
+   The pipeline model, which answered every filled request in the cycle after its fill when
+   this was found, could not reach this case. With fill slots its answers can be held, and it
+   reaches the case unless a load waits for a free line tag (``LOAD_NEEDS_TAG``), as the LSU
+   does. The message model passes with a waiter on the table woken by written-back requests
    (``TABLE_WAITS_ENTRY``). The RTL has no such rule and, as given below, does not need it.
 
    Found with two checker threads and three lines. The steps above are the shortest trace,
@@ -1040,6 +1178,77 @@ P. A load refused for a full table of filled requests is never woken.
    bound under Held resources. The assertion held in every top-level test of ``make test`` on
    both builds. That is a check in simulation, not a proof, and a change that kept a table
    entry after its tag is freed would reach the trace, which the assertion would then report.
+
+Q. A store accepted in the cycle its slot installs is overwritten by the install (DR-80).
+
+   1. Warp 1 loads line L. The miss takes the MSHR and a slot, and the L2 reads L.
+   2. The last beat frees the MSHR and fills the slot. In the same cycle warp 0's store to L
+      enters the tag stage.
+   3. The store is decided in the next cycle. L has no MSHR, and without the rule for slots that
+      have not installed it is accepted and evicts L. The slot installs L in the same cycle,
+      after the eviction, with the value read before the store.
+   4. Warp 0's next instruction, a load of the same word, hits the installed line and returns
+      the old value while its own store has not reached memory.
+
+   This is the same-cycle form of DR-80, whose fix the models have. The store must be refused
+   with ``WAIT_ORDER`` from the allocation of the MSHR until the slot frees
+   (``REFUSE_WRITE_ON_SLOT``). Found at the default size of both models.
+
+   Test at the L1D's ports: warp 1 loads line L and misses. With the read latency fixed, warp 0
+   presents a store to L in the cycle of L's last beat, in the cycle after (the install cycle)
+   and in the second cycle after, one run each, while the writeback port is held for ten
+   cycles after the last beat so that the slot owes its answer. Each store must be refused
+   with ``WAIT_ORDER``, its wake must follow the cycle in which the slot frees, its replay must
+   then be accepted, and a load of L after the store's B response must return the stored value.
+   The case with atomics is the same with an atomic in place of the store.
+
+R. A slot filled in the cycle of an invalidation installs data read before it.
+
+   1. Warp 1 loads line A, which misses and takes the MSHR and slot 0. Warp 0 issues a FENCE,
+      which enters the fence queue, and warp 1 then loads line B.
+   2. The last beat of A fills slot 0. The fence starts in that cycle and waits for slot 0. The
+      load of B finds the MSHR busy and joins the miss queue in the same cycle, so the fence
+      does not wait for it.
+   3. The queue head takes the MSHR and slot 1 for B. Slot 0 installs A, answers warp 1 and
+      frees. The AR of B leaves, and the L2 reads B.
+   4. Another core writes B.
+   5. The last beat of B fills slot 1 in the cycle in which the fence completes, because the
+      fence waited only for slot 0. The MSHR of B frees in that cycle, so it is not marked
+      stale, and slot 1 installs B after the invalidation with the value read before the write.
+
+   A later load of B after the FENCE would hit the old value. The pipeline model found this
+   trace, and the message model found the same fault in a shorter form (the load of B
+   allocated after the fence started and filled before it completed). The plan carries the
+   stale bit on the MSHRs only, which was enough while the install came with the last beat.
+   The L1D must mark stale every slot that has its data and has not installed at the end of
+   the invalidation cycle (``STALE_SLOT_ON_INVALIDATE``).
+
+   Test at the L1D's ports: a store to line C is accepted, then a FENCE, which waits for the
+   store. A load miss to line B is accepted after the fence has started. The B response of the
+   store is swept one cycle at a time from four cycles before B's last beat to four cycles
+   after, so that the fence completes in the cycle of that last beat in one run. The harness
+   changes B's word between the L2's read of B and the fence's completion. After
+   ``fence_done``, a load of B must miss and return the new value.
+
+S. A store refused for a slot whose MSHR has freed is never woken.
+
+   1. Warp 1 loads line L twice. The first load takes the MSHR and a slot, and the second merges.
+   2. The last beat frees the MSHR, whose order wake finds no waiter. The slot installs L in the
+      next cycle, and warp 0's store to L enters the tag stage.
+   3. The writeback port is held, so the slot still owes both answers when the store is decided,
+      and the store is refused with ``WAIT_ORDER``.
+   4. The slot answers both loads and frees. No MSHR frees again, so nothing wakes warp 0 and the
+      checker reports a deadlock.
+
+   The plan wakes order waiters on MSHR frees, and the RTL counts them so (``mshr_freed``). With
+   slots, the line is refused until its slot frees, so the slot free must wake them
+   (``ORDER_WAKES_ON_SLOT``). Found in both models.
+
+   Test at the L1D's ports: warp 1 loads line L twice (one miss, one merge) and nothing else is
+   in flight. The writeback port is held from L's last beat for eight cycles. Warp 0 presents a
+   store to L in the second cycle after the last beat, after the MSHR free has been counted.
+   The store must be refused with ``WAIT_ORDER``, ``wake`` for warp 0 must rise after the
+   second answer is written back, and the replayed store must be accepted.
 
 What the models leave out
 -------------------------
@@ -1073,8 +1282,13 @@ What the models leave out
   table and the 64 line tags, are not modelled.
 - R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
   to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
-- The fill buffer answers every filled request in the cycle after its fill. Its rate of one
-  writeback per cycle and its depth are not modelled.
+- An errored read is checked only in the error runs, once per run, and for a whole line. Its
+  answers carry no value, and the trap and the abort of the CTA that follow are not modelled.
+  The abort runs have no errored read.
+- The slots are one more than the MSHRs (two at one MSHR), where the design has eight more.
+  The four beat banks of the fill data, the forwarding of the last beat and the row read are
+  not modelled, and neither is the four-cycle bound on a line's answers. In the message model
+  a slot installs and answers at any later step.
 - One partition and one LSU input. The LSU's arbitration is a free choice of the checker.
 - LR and SC reservations, the other scheduler holds (scoreboard, write-after-read) and reset
   are not modelled.
