@@ -335,6 +335,159 @@ gathered in a warp-wide result register, and every instruction sends one writeba
   convergence redirect, which is never empty, and only memory instructions are replayed with
   part of their lanes. The SFU picks its first group on this assumption.
 
+Matrix pipe (``sct_mma``)
+-------------------------
+
+Each partition has one matrix pipe with 16 dot-product units. An instruction is computed in two
+beats: outputs 0 to 15 (rows 0 and 1 of the 4 x 8 result tile) in the first, outputs 16 to 31
+(rows 2 and 3) in the second. Unit u computes output u in beat 0 and output u + 16 in beat 1,
+so it keeps column u mod 8 of B in both beats and changes only its row of A and its word of C.
+Each unit does eight multiply-adds a cycle, 128 per cycle for the pipe.
+
+The collector feeds the pipe like the others, with three changes:
+
+- a staging register that holds rs1, rs2 and rs3 whole (3 x 1,024 bits), because every output
+  needs a whole row of A and a whole column of B, and no beat split of the lanes applies;
+- a fifth pipe on the collector's crossbar, selected by ``PIPE_MMA``;
+- a fifth writeback source per partition, which sends one whole row like the FMA pipe.
+
+The staging register presents the instruction on ``sct_mma_if`` and keeps it until
+``pipe.ready``. The pipe reads the rows straight from it in both beats and raises ``ready`` in
+the second, so the pipe holds no copy of its sources. ``ready`` is never high in two cycles in a
+row, and an instruction is accepted at most every other cycle.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Registered at its end
+   * - 1
+     - select the row of A and the word of C for the beat, unpack either format to an 11-bit
+       significand and an exponent, eight 11 x 11 multiplies, product exponents, special cases
+     - eight 22-bit products with sign and alignment exponent, C unpacked, the special result
+   * - 2
+     - largest alignment exponent E of the nonzero addends, shift amount E - x of each addend
+     - shift amounts (saturated at 28), E
+   * - 3
+     - align the nine addends to the grid 2^(E-27), truncation sticky, invert the negative
+       ones, carry-save tree
+     - sum and carry vectors (33 bits), sticky
+   * - 4
+     - carry-propagate add, absolute value
+     - 32-bit magnitude, sign
+   * - 5
+     - leading-zero count, normalize or denormalize
+     - 32-bit window with the result's LSB at bit 8, exponent field, round sticky
+   * - 6
+     - round in the mode, tininess, overflow by mode, select the special result
+     - result word and flags of the unit
+
+A unit's beat-0 result waits in a join register while beat 1 passes stage 6, and the two halves
+leave as one writeback.
+
+Datapath
+~~~~~~~~
+
+- FP16 and BF16 elements are unpacked to an 11-bit significand (BF16 in its upper 8 bits) and
+  an unbiased exponent, a subnormal taking the format's minimum exponent (-14 or -126). The
+  multiplier and the rest of the datapath are shared by both formats, because a BF16 significand
+  placed this way has the same weight as an FP16 one.
+- A product is exact in 22 bits, with bit 21 at weight 2^x and x = ea + eb + 1. C keeps its
+  24-bit significand, with bit 23 at weight 2^x and x its own exponent (-126 when subnormal).
+  Alignment exponents run from -251 to 255 and are held with a bias of 256 in 9 bits. A zero
+  addend takes exponent 0 after the bias, so it never sets E.
+- Each addend is placed in a 28-bit field with its bit at weight 2^x in bit 27 (a product
+  shifted left by 6, C by 4), and shifted right by E - x. Bits that fall off the field set the
+  truncation sticky. A field is then exact down to 2^(E-27), 24 bits of the largest addend and
+  four more.
+- Negative addends are inverted, and their count (0 to 9) enters the tree as a tenth addend to
+  complete the two's complement. Nine fields below 2^28 sum below 2^32, so the sum and carry
+  vectors are 33 bits wide. The tree is five levels of 3:2 compressors (10, 7, 5, 4, 3, 2).
+- The sum's magnitude is normalized so that bit 31 holds the leading one, unless that would put
+  the result below 2^-126. The left shift is then limited to E + 130, which places the
+  binary32 LSB of a subnormal (2^-149) at bit 8. When E + 130 is negative the magnitude is
+  shifted right by its size instead, and the bits shifted out join the round sticky.
+- Rounding takes bit 7 as the guard and bits 6 to 0 and the round sticky as the sticky. The
+  truncation sticky does not enter the rounding. It only raises NX.
+- The exponent field and the 24-bit significand are added as one word, so a carry from the
+  rounding moves a subnormal into the normal range and a normal result into the next binade.
+  A field of 255 or more is an overflow and gives infinity or the largest finite value by mode.
+- Tininess is detected after rounding. A result below 2^-126 before rounding is not tiny only
+  when it lies in [2^-127, 2^-126) and rounding it to 24 bits with an unbounded exponent gives
+  2^-126. Stage 6 makes that second rounding decision one bit lower in the window.
+- NX is raised by an inexact rounding or a set truncation sticky, OF with NX on overflow, and
+  UF when the result is tiny and NX is raised. A sum that cancels to zero gives +0 (-0 in
+  round-down) and raises NX only if the truncation sticky is set. We do not take such a zero
+  as tiny, so it never raises UF.
+
+Special cases
+~~~~~~~~~~~~~
+
+Stage 1 classifies the 17 inputs of each output (eight elements of A, eight of B and C) and
+carries one special result to stage 6, where it replaces the rounded one with no NX, UF or OF:
+
+- the canonical NaN 0x7FC00000 when any input is a NaN, a product is infinity times zero, or
+  the infinite products and C hold both signs;
+- NV with it for a signaling NaN input, infinity times zero, or infinities of both signs;
+- otherwise the infinity of the infinite products and C, when there is one;
+- otherwise, when every addend is zero, -0 if every zero addend is negative or the mode is
+  round-down and one of them is, and +0 if not.
+
+A product's sign is the XOR of its inputs' signs, and so is the sign of a zero product.
+
+Flow control
+~~~~~~~~~~~~
+
+A whole-pipe hold is used, as in the FMA pipe. Every stage advances unless a writeback is
+offered and ``wb.ready`` is low, so a held writeback holds the six stages, the join register and
+the beat in progress, and results leave in issue order. A beat enters stage 1 when
+``pipe.valid`` is high and the pipe advances, and the beat flag toggles. ``pipe.ready`` is the
+advance signal in the second beat, and is low in reset.
+
+``perf.mma_busy`` is asserted in every cycle in which a beat enters stage 1, so an instruction
+counts two cycles and a pipe fed back to back is busy in every cycle.
+
+Warp-wide rule and trap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only an instruction whose mask is all ones executes. Any other one passes through the stages
+in its order and gives a final writeback with ``rd_we`` and the mask clear and no flags. Its trap
+report (cause 1, the core-wide warp from ``PARTITION``, the instruction's mask and PC) is
+asserted for one cycle, in the first cycle in which that writeback is offered. The datapath runs
+on its sources regardless and its results are dropped.
+
+.. list-table:: Writeback of a matrix instruction
+   :header-rows: 1
+
+   * - Field
+     - Mask all ones
+     - Any other mask
+   * - ``data[t]``
+     - D for thread t
+     - don't care
+   * - ``mask``
+     - all ones
+     - zero
+   * - ``rd_we``
+     - 1
+     - 0
+   * - ``fflags``
+     - OR of the flags of all 32 outputs
+     - zero
+   * - ``whole``, ``last``
+     - 1
+     - 1
+   * - ``rclass``
+     - other
+     - other
+   * - ``fcsr_we``
+     - 0
+     - 0
+
 LSU input (``sct_lsu_in_if``)
 -----------------------------
 
