@@ -8,6 +8,7 @@ fetch/sct_fetch_chk.sv
 fma/sct_fma_chk.sv
 l1d/sct_l1d_chk.sv
 lsu/sct_lsu_chk.sv
+mma/sct_mma_chk.sv
 opc/sct_opc_chk.sv
 sched/sct_sched_chk.sv
 sfu/sct_sfu_chk.sv

@@ -54,6 +54,9 @@ sfu/sct_sfu_table.sv
 sfu/sct_sfu_approx.sv
 sfu/sct_sfu_divsqrt.sv
 sfu/sct_sfu.sv
+mma/sct_mma_round.sv
+mma/sct_mma_dot.sv
+mma/sct_mma.sv
 lsu/sct_lsu_addr.sv
 lsu/sct_lsu_atom.sv
 lsu/sct_lsu_load.sv

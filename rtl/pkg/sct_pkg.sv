@@ -203,6 +203,10 @@ package sct_pkg;
   localparam int unsigned PK_IMM_BF16 = 0;
   localparam int unsigned PK_IMM_ELEMENT = 1;
 
+  // Matrix multiply-accumulate fields of the micro-op's imm
+  localparam int unsigned MMA_IMM_BF16 = 0;
+  localparam int unsigned MMA_IMM_HALF = 1;  // rows 4 to 7 of A
+
   typedef enum logic [5:0] {
     SFU_FDIV  = 6'd0,
     SFU_FSQRT = 6'd1,
