@@ -448,8 +448,10 @@ the beat in progress, and results leave in issue order. A beat enters stage 1 wh
 ``pipe.valid`` is high and the pipe advances, and the beat flag toggles. ``pipe.ready`` is the
 advance signal in the second beat, and is low in reset.
 
-``perf.mma_busy`` is asserted in every cycle in which a beat enters stage 1, so an instruction
-counts two cycles and a pipe fed back to back is busy in every cycle.
+``perf.mma_busy`` is asserted in the cycle in which an instruction is accepted and in the next
+cycle. An instruction therefore counts two cycles, and a pipe fed back to back is busy in every
+cycle. The first beat enters stage 1 before the instruction is accepted, so it is counted one
+cycle late.
 
 Warp-wide rule and trap
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -34,17 +34,29 @@ module sct_mma
   // is taken with the second one.
   logic advance;
   logic enter;
+  logic accept;
   logic beat_q;
+  logic accepted_q;
 
   assign advance = !(wb.valid && !wb.ready);
   assign enter = rst_ni && pipe.valid && advance;
   assign pipe.ready = rst_ni && advance && beat_q;
-  assign perf.mma_busy = enter;
+  assign accept = pipe.valid && pipe.ready;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) beat_q <= 1'b0;
-    else if (enter) beat_q <= !beat_q;
+    if (!rst_ni) begin
+      beat_q     <= 1'b0;
+      accepted_q <= 1'b0;
+    end else begin
+      if (enter) beat_q <= !beat_q;
+      accepted_q <= accept;
+    end
   end
+
+  // BUSY STROBE
+  // Two cycles per instruction, from its acceptance, so the first beat (computed before the
+  // instruction is taken) is counted in the cycle after the second.
+  assign perf.mma_busy = accept || accepted_q;
 
   // INSTRUCTION FIELDS
   logic [2:0] rm;

@@ -89,12 +89,11 @@ module sct_mma_chk
     end
   end
 
-  // Beat 0 of the next instruction enters the pipe one cycle before it is taken.
-  logic open_q;
+  logic fire_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) open_q <= 1'b0;
-    else if (busy) open_q <= !open_q;
+    if (!rst_ni) fire_q <= 1'b0;
+    else fire_q <= pipe_fire;
   end
 
   // Writeback refused in the previous cycle
@@ -125,17 +124,9 @@ module sct_mma_chk
   else $error("pipe ready in two cycles in a row");
 
   // BUSY STROBE
-  a_busy_has_valid :
-  assert property (busy |-> pipe_valid)
-  else $error("busy without an instruction on offer");
-
-  a_busy_second_beat :
-  assert property (busy && open_q |-> pipe_fire)
-  else $error("second beat entered without taking the instruction");
-
-  a_take_is_busy :
-  assert property (pipe_fire |-> busy && open_q)
-  else $error("instruction taken without two busy cycles");
+  a_busy :
+  assert property (busy == (pipe_fire || fire_q))
+  else $error("busy strobe is not the cycle of acceptance and the next");
 
   // WRITEBACK HANDSHAKE
   a_wb_hold :
