@@ -247,7 +247,7 @@ module sct_mma_dot
   logic [ADDENDS-1:0][FIELD_W-1:0] field;
   logic [ADDENDS-1:0][SUM_W-1:0] addend;
   logic [ADDENDS-1:0] dropped;
-  logic [SUM_W-1:0] negatives;
+  logic [3:0] negatives;
 
   for (genvar k = 0; k < ADDENDS; k++) begin : g_align
     logic [FIELD_W-1:0] placed;
@@ -268,7 +268,7 @@ module sct_mma_dot
   // The inverted addends need one more each to be negated, so their count is a tenth addend.
   always_comb begin
     negatives = '0;
-    for (int k = 0; k < ADDENDS; k++) negatives += SUM_W'(s2_sign_q[k]);
+    for (int k = 0; k < ADDENDS; k++) negatives += 4'(s2_sign_q[k]);
   end
 
   logic [2*SUM_W-1:0] row0;
@@ -291,7 +291,7 @@ module sct_mma_dot
 
   assign row6 = compress(row5[SUM_W-1:0], row5[2*SUM_W-1:SUM_W], row4[2*SUM_W-1:SUM_W]);
 
-  assign row7 = compress(row6[SUM_W-1:0], row6[2*SUM_W-1:SUM_W], negatives);
+  assign row7 = compress(row6[SUM_W-1:0], row6[2*SUM_W-1:SUM_W], SUM_W'(negatives));
 
   logic [SUM_W-1:0] s3_sum_q;
   logic [SUM_W-1:0] s3_carry_q;
