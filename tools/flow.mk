@@ -59,7 +59,7 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 # and its routed netlist is proved against the RTL. syn/layout/pnr_report.py judges the runs.
 LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
-PNR_UNITS ?= regs sched dispatch fetch converge l1d fma sfu alu opc lsu
+PNR_UNITS ?= regs sched dispatch fetch converge l1d fma sfu alu opc lsu mma
 PNR_CORES ?= 2
 PNR_DIR = $(abspath $(BUILD))/pnr
 ASAP7_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
