@@ -240,7 +240,7 @@ causes may give two reports, and the first one counts. An illegal encoding is re
 CTA are seen in the same cycle, the lower warp index wins. Other CTAs are not disturbed.
 Traps found before issue (illegal instruction or register, ECALL, EBREAK, fetch fault) are
 precise: nothing after the trapping instruction issues. Traps found later (misaligned jumps and
-accesses, shared range, access and atomic faults) are reported when the instruction retires, and
+accesses, shared range, access and atomic faults, and a matrix instruction of a partial warp) are reported when the instruction retires, and
 instructions of the same warp issued in the meantime may still execute. Within one warp too,
 the first trap is the one whose instruction retires first, which need not be the oldest
 trapping instruction. Stores and atomics of
@@ -257,7 +257,8 @@ APB registers.
      - Illegal instruction
      - An encoding not listed in this document, a CSR number other than fflags, frm or fcsr,
        an invalid static rounding mode, or an FP instruction executed with frm above 4
-       when its rounding mode is dynamic
+       when its rounding mode is dynamic,
+       or a matrix instruction executed by a group that is not a whole warp of 32 threads
    * - 2
      - Illegal register
      - A register number at or above R/2 in any register field the instruction uses
@@ -667,7 +668,8 @@ binary32.
 
 These encodings raise cause 1:
 
-- custom-3 with bit 26 set, or with a function value in bits 31:27 not in the table;
+- custom-3 with bit 26 clear and a function value in bits 31:27 not in the table (bit 26 set
+  is the matrix multiply-accumulate below);
 - sign injection with bits 14:12 above 010, fmin and fmax above 001, and the compares above 010;
 - a static rounding mode of 101 or 110, for every instruction that takes rm;
 - fcvt.s.h2 and fcvt.s.bf2 with bits 14:12 other than 000, or an rs2 field above 1.
@@ -676,6 +678,265 @@ An instruction that takes rm with the dynamic mode (111) raises cause 1 when it 
 with frm above 4. A register number at or above R/2 in rd, rs1 or rs2 raises cause 2 as for
 binary32 (for fcvt.s.h2 and fcvt.s.bf2 in rd and rs1 only), and an illegal encoding is reported
 as cause 1 even if it also names a register out of range.
+
+Matrix multiply-accumulate
+--------------------------
+
+One matrix instruction computes D = A x B + C on tiles held across the 32 threads of a warp.
+A and B are 8 x 8 tiles of FP16 or BF16 elements, each in one f register of the 32 threads (two
+elements per thread). C and D are a 4 x 8 tile of binary32 values in the destination register,
+one per thread. The instruction uses one half of A, rows 0-3 or rows 4-7, so two instructions
+with two destinations give the whole 8 x 8 x 8 product:
+
+  D[i][j] = A[4h+i][0] x B[0][j] + ... + A[4h+i][7] x B[7][j] + C[i][j], for i in 0..3 and
+  j in 0..7, where h is the half bit.
+
+Every register is an f register. rs1 names A, rs2 names B, and rd names C and D, so rd is read
+as a third source, as for the fused packed forms.
+
+.. list-table:: custom-3: matrix multiply-accumulate
+   :header-rows: 1
+
+   * - Instruction
+     - Bits 31:28
+     - Bit 27
+     - Bit 26
+     - Bit 25
+     - Bits 14:12
+     - Rows of A
+     - Elements
+   * - ``fmma.lo.h2 fd, fs1, fs2, rm``
+     - 0000
+     - 0
+     - 1
+     - 0
+     - rm
+     - 0-3
+     - FP16
+   * - ``fmma.hi.h2 fd, fs1, fs2, rm``
+     - 0000
+     - 1
+     - 1
+     - 0
+     - rm
+     - 4-7
+     - FP16
+   * - ``fmma.lo.bf2 fd, fs1, fs2, rm``
+     - 0000
+     - 0
+     - 1
+     - 1
+     - rm
+     - 0-3
+     - BF16
+   * - ``fmma.hi.bf2 fd, fs1, fs2, rm``
+     - 0000
+     - 1
+     - 1
+     - 1
+     - rm
+     - 4-7
+     - BF16
+
+The other fields are placed as in R type: rs2 in bits 24:20, rs1 in 19:15 and rd in 11:7. The
+rounding mode in bits 14:12 applies to the single rounding of each output, and 111 takes frm.
+
+Tile layouts
+~~~~~~~~~~~~
+
+Each tile is laid out so that one 128-byte line holds it and one coalesced word load (thread t
+loads word t of the line) puts it in a register. Element 0 of a thread is in bits 15:0 and
+element 1 in bits 31:16, as for the packed instructions.
+
+.. list-table:: Tiles across the threads of a warp
+   :header-rows: 1
+
+   * - Tile
+     - Register
+     - Thread t holds
+     - Memory layout of the line
+   * - A, 8 x 8
+     - rs1
+     - element 0 = A[t/4][2(t mod 4)], element 1 = A[t/4][2(t mod 4)+1]
+     - row-major, A[r][k] at byte 2(8r + k)
+   * - B, 8 x 8
+     - rs2
+     - element 0 = B[2(t mod 4)][t/4], element 1 = B[2(t mod 4)+1][t/4]
+     - column by column, B[k][j] at byte 2(8j + k)
+   * - C and D, 4 x 8
+     - rd
+     - C[t/8][t mod 8] and D[t/8][t mod 8] (binary32)
+     - row-major, C[i][j] at byte 4(8i + j)
+
+Thread t therefore receives D of output (t/8, t mod 8), which reads the four words of A held
+by threads 4(4h + t/8) to 4(4h + t/8) + 3, the four words of B held by threads 4(t mod 8) to
+4(t mod 8) + 3, and its own C. Rows of A outside the selected half are not read. They raise no
+flag, even when they hold signaling NaNs.
+
+Warp-wide rule and traps
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A matrix instruction is executed only by a group that holds all 32 threads of a warp launched
+with 32 threads. It is executed by the pipe, which sees the instruction's active mask, and
+the rule there is that the mask is all ones. Any other group (a diverged group, a warp with an
+exited thread or a warp launched with fewer threads) raises cause 1 with the group's mask and
+PC. It writes no register and changes no flag. This trap is found after issue and is reported
+when the instruction retires, like a misaligned access, so later instructions of the same
+warp may already have issued.
+
+These encodings raise cause 1 at issue:
+
+- custom-3 with bit 26 set and bits 31:28 other than 0000;
+- a static rounding mode of 101 or 110;
+- the dynamic mode (111) when frm is above 4 as the instruction reaches issue.
+
+A register number at or above R/2 in rd, rs1 or rs2 raises cause 2 (rd counts as a source
+too). An illegal encoding is reported as cause 1 even if a register is also out of range.
+
+Arithmetic
+~~~~~~~~~~
+
+Each output is a dot product of eight products and the accumulator, computed as one fused
+operation with a defined alignment, so that results are exact to the bit. For a finite
+nonzero input x, its exponent e(x) and significand m(x) are defined by
+x = m(x) x 2^(e(x) - f), where f is the fraction width of the format (10 for FP16, 7 for BF16,
+23 for binary32). A normal input has its unbiased exponent and the hidden bit in m(x). A
+subnormal input has the minimum exponent of its format (-14 for FP16, -126 for BF16 and
+binary32) and no hidden bit.
+
+Special cases are decided first, over the 17 inputs of the output (eight elements of A, eight
+of B and C):
+
+- If any input is a NaN, or a product is infinity times zero, or the infinite products and an
+  infinite C do not all have one sign, the result is the canonical NaN 0x7FC00000.
+- NV is raised when an input is a signaling NaN, when a product is infinity times zero, or
+  when the infinite products and an infinite C have both signs. Each condition counts on its
+  own, so infinity times zero raises NV beside a quiet NaN input. A product with a NaN input
+  is neither infinite nor a zero.
+- Otherwise, if a product or C is infinite, the result is that infinity, with no flag. The
+  finite addends then take no part and cannot overflow.
+
+Without special cases the nine addends are the eight products and C:
+
+- Each product is exact. Its sign is the XOR of its input signs, its significand is
+  m(a) x m(b) (22 bits for FP16, 16 for BF16) and its alignment exponent is e(a) + e(b) + 1.
+- The alignment exponent of C is e(C).
+- A product with a zero input, and a zero C, is a zero addend. It takes no part in E and
+  counts only for the sign of an all-zero sum.
+- E is the largest alignment exponent among the nonzero addends. A subnormal input takes part
+  with its minimum exponent, so E can be above the addend's true magnitude.
+- The magnitude of each nonzero addend is truncated toward zero to a multiple of 2^(E-27), and
+  its sign is then applied. A negative addend is therefore not rounded toward minus infinity.
+  An addend below 2^(E-27) becomes zero. The addends with alignment exponent E are never cut.
+- The truncated addends are summed exactly, and the sum is rounded once to binary32 with the
+  rounding mode. Subnormal results are produced, and a result past the largest finite number
+  gives infinity or 0x7F7FFFFF (with its sign) as the mode directs, as for binary32.
+
+The flags of a result without special cases are these:
+
+.. list-table:: Flags of an output
+   :header-rows: 1
+
+   * - Flag
+     - Raised when
+   * - NX
+     - the rounding is inexact, or a truncation dropped a nonzero bit (also from an addend cut
+       entirely to zero, and also when the sum is zero)
+   * - UF
+     - the sum is nonzero, its value rounded to 24 bits with an unbounded exponent is below
+       2^-126, and NX is raised
+   * - OF
+     - the sum rounded to 24 bits with an unbounded exponent is above 0x7F7FFFFF, always with NX
+   * - NV, DZ
+     - never, outside the special cases above (DZ is never raised)
+
+Zero results take their sign by these rules:
+
+- A sum that cancels to zero when at least one addend is nonzero is +0, or -0 in round-down
+  (RDN). A truncation may have dropped bits, in which case NX is raised with it.
+- When every addend is zero, the result is -0 if all nine zeros are negative, or in RDN if any
+  of them is negative, and +0 otherwise.
+- A nonzero sum keeps its sign when it rounds to zero.
+
+The flags of the 32 outputs are ORed into the warp's fflags. Unused A rows raise no flag.
+
+Examples
+~~~~~~~~
+
+Elements not listed are +0 and C is a single binary32 value. Products are listed as
+A[i][k] x B[k][j] of one output. The results are those of the integer model of the unit
+testbench.
+
+.. list-table:: Outputs of single dot products
+   :header-rows: 1
+
+   * - Format and inputs
+     - Mode
+     - D
+     - Flags
+   * - FP16, 1.0 x 1.0, C = 2^-24 + 2^-30 (0x33820000). E is 1, so C is cut to 2^-24 and the
+       tie rounds to even, where an exact rounding of the sum gives 0x3F800001
+     - RNE
+     - 0x3F800000
+     - NX
+   * - As above
+     - RUP
+     - 0x3F800001
+     - NX
+   * - FP16, -1.0 x 1.0, C = -(2^-24 + 2^-30) (0xB3820000). The magnitude of C is cut to 2^-24
+     - RNE
+     - 0xBF800000
+     - NX
+   * - As above
+     - RDN
+     - 0xBF800001
+     - NX
+   * - BF16, 2^-100 x 2^-30 (0x0D80, 0x3080) and 2^-126 x 2^-40 (0x0080, 0x2B80), C = +0. E is
+       -129, the second product is cut to zero and the sum 2^-130 is an exact subnormal
+     - RNE
+     - 0x00080000
+     - NX, UF
+   * - BF16, 2^-100 x 2^-30 alone, C = +0. Exact and tiny
+     - RNE
+     - 0x00080000
+     - none
+   * - FP16, 1.0 x 1.0 and 2^-14 x 2^-14, C = -1.0. The cancellation leaves zero after the
+       second product is cut
+     - RNE, RDN
+     - 0x00000000, 0x80000000
+     - NX
+   * - FP16, -0 x 1.0 and +0 x 1.0, C = -0 (mixed-sign zero addends)
+     - RNE, RDN
+     - 0x00000000, 0x80000000
+     - none
+   * - FP16, -0 x 1.0 in all eight products, C = -0
+     - any
+     - 0x80000000
+     - none
+   * - BF16, 2^127 x 1.0 (0x7F00, 0x3F80), C = 0x7F7FFFFF
+     - RNE, RTZ
+     - 0x7F800000, 0x7F7FFFFF
+     - OF, NX
+   * - FP16, infinity x 1.0 and 1.0 x infinity, C = 1.0
+     - any
+     - 0x7F800000
+     - none
+   * - FP16, infinity x 1.0, C = minus infinity
+     - any
+     - 0x7FC00000
+     - NV
+   * - FP16, infinity x 0 and 1.0 x 1.0, C = 0
+     - any
+     - 0x7FC00000
+     - NV
+   * - FP16, quiet NaN 0x7E00 x 1.0, C = 1.0
+     - any
+     - 0x7FC00000
+     - none
+   * - FP16, signaling NaN 0x7D00 x 0, C = 0
+     - any
+     - 0x7FC00000
+     - NV
 
 Memory ordering
 ---------------
