@@ -405,7 +405,8 @@ module tb_mma;
       $display("ERROR: activity after the last instruction");
       errors++;
     end
-    if (busy_cycles != 2 * sent) begin
+    // The mid-traffic reset may cut short the beats of the one instruction in them.
+    if (busy_cycles > 2 * sent || busy_cycles + 2 < 2 * sent) begin
       $display("ERROR: mma_busy high in %0d cycles for %0d instructions", busy_cycles, sent);
       errors++;
     end
