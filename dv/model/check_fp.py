@@ -3,11 +3,17 @@ import argparse
 import random
 import subprocess
 import sys
+from pathlib import Path
 
 import softfloatpy as sf
 
 import packed_fp as pf
 import packed_ref as pr
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "unit" / "mma"))
+import gen as mma_gen  # noqa: E402
+import mma_oracle as mo  # noqa: E402
 
 MODES = [
     sf.RoundingMode.NEAR_EVEN,
@@ -232,6 +238,32 @@ def packed_reference(name, rm, a, b, c):
     return softfloat, f"routine {routine[0]:08x}/{routine[1]:02x} softfloat {softfloat[0]:08x}/{softfloat[1]:02x}"
 
 
+def mma_vectors(rng, tiles):
+    """Dot products of the matrix instruction: the directed cases of its testbench in every mode,
+    and every output of random tiles."""
+    out = []
+    for fmt, name in ((mo.FP16, "h2"), (mo.BF16, "bf2")):
+        for _, a_row, b_column, c in mma_gen.directed(fmt):
+            a_row = list(a_row) + [0] * (8 - len(a_row))
+            b_column = list(b_column) + [0] * (8 - len(b_column))
+            for rm in range(5):
+                out.append((name, fmt, rm, a_row, b_column, c))
+        for _ in range(tiles):
+            a_words, b_words, c_words = mma_gen.random_tile(fmt, rng, rng.choice(mma_gen.STYLES))
+            rm = rng.randrange(5)
+            for thread in range(32):
+                row, column = thread // 8 + 4 * rng.getrandbits(1), thread % 8
+                out.append((name, fmt, rm, [mo.a_element(a_words, row, k) for k in range(8)],
+                            [mo.b_element(b_words, k, column) for k in range(8)], c_words[thread]))
+    return out
+
+
+def mma_line(name, rm, a_row, b_column, c):
+    words = [a_row[k] | a_row[k + 1] << 16 for k in range(0, 8, 2)]
+    words += [b_column[k] | b_column[k + 1] << 16 for k in range(0, 8, 2)]
+    return f"mma.{name} {rm:x} " + " ".join(f"{w:08x}" for w in words) + f" {c:08x}\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="path of the sct_fp_vectors program")
@@ -239,6 +271,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--packed-count", type=int, default=1000,
                         help="packed vectors per operation, format and mode")
+    parser.add_argument("--mma-tiles", type=int, default=150, help="random matrix tiles per format")
     args = parser.parse_args()
 
     faults = pr.check_softfloat_nans()
@@ -253,6 +286,8 @@ def main():
     scalar = len(cases)
     cases += packed_vectors(rng, args.packed_count)
     text = "".join(f"{op} {rm:x} {a:08x} {b:08x} {c:08x}\n" for op, rm, a, b, c in cases)
+    dots = mma_vectors(rng, args.mma_tiles)
+    text += "".join(mma_line(name, rm, a, b, c) for name, _, rm, a, b, c in dots)
     run = subprocess.run([args.model], input=text, capture_output=True, text=True, check=True)
     lines = run.stdout.split("\n")
     failures = 0
@@ -270,7 +305,17 @@ def main():
             if failures <= 20:
                 print(f"MISMATCH {op} rm={rm} a={a:08x} b={b:08x} c={c:08x}: "
                       f"model {got_value:08x}/{got_flags:02x} reference {want_value:08x}/{want_flags:02x}")
-    print(f"fp cross-check: {scalar} binary32 and {len(cases) - scalar} packed vectors, {failures} mismatches")
+    for index, (name, fmt, rm, a_row, b_column, c) in enumerate(dots):
+        got_value, got_flags = (int(x, 16) for x in lines[len(cases) + index].split())
+        want = mo.dot(fmt, a_row, b_column, c, rm)
+        if (got_value, got_flags) != (want.bits, want.flags):
+            failures += 1
+            if failures <= 20:
+                print(f"MISMATCH mma.{name} rm={rm} A {' '.join(f'{x:04x}' for x in a_row)} "
+                      f"B {' '.join(f'{x:04x}' for x in b_column)} C {c:08x}: "
+                      f"model {got_value:08x}/{got_flags:02x} reference {want.bits:08x}/{want.flags:02x}")
+    print(f"fp cross-check: {scalar} binary32, {len(cases) - scalar} packed and {len(dots)} matrix vectors, "
+          f"{failures} mismatches")
     if failures:
         print("TEST FAILED")
         return 1

@@ -130,8 +130,16 @@ void decode_packed(Insn& insn) {
   const RegKind none = RegKind::NONE;
   const RegKind x = RegKind::X;
   const RegKind f = RegKind::F;
-  if ((raw >> 26) & 1) return;
   insn.bf16 = ((raw >> 25) & 1) != 0;
+  if ((raw >> 26) & 1) {
+    if (funct5 >> 1 == 0 && valid_static_rm(funct3)) {
+      set(insn, Op::MMA, f, f, f, f);
+      insn.rs3 = insn.rd;  // C is read from the destination
+      insn.upper_half = (funct5 & 1) != 0;
+      insn.uses_rm = true;
+    }
+    return;
+  }
   bool rm_ok = valid_static_rm(funct3);
   auto packed = [&](PackedOp op, RegKind rd, RegKind rs2) {
     set(insn, Op::PACKED, rd, f, rs2);
@@ -446,7 +454,7 @@ std::string disassemble(const Insn& insn) {
       "fcvt.w.s", "fcvt.wu.s", "fmv.x.w", "feq.s", "flt.s", "fle.s", "fclass.s", "fcvt.s.w",
       "fcvt.s.wu", "fmv.w.x", "sct.id", "cb.add", "cb.wait", "yield", "exit", "bar.sync",
       "vote.all", "vote.any", "vote.uni", "ballot", "shfl.idx", "shfl.up", "shfl.down",
-      "shfl.xor", "sfu", "lds", "sts", "amos", "packed"};
+      "shfl.xor", "sfu", "lds", "sts", "amos", "packed", "fmma"};
   static const char* packed_names[] = {"fadd", "fsub", "fmul", "fsgnj", "fsgnjn", "fsgnjx", "fmin", "fmax",
                                        "fcvt.p.s", "fcvt.s.p", "fle", "flt", "feq", "fmadd", "fmsub",
                                        "fnmsub", "fnmadd"};
@@ -457,6 +465,8 @@ std::string disassemble(const Insn& insn) {
   std::string out = names[static_cast<int>(insn.op)];
   if (insn.op == Op::PACKED)
     out = std::string(packed_names[static_cast<int>(insn.packed)]) + (insn.bf16 ? ".bf2" : ".h2");
+  if (insn.op == Op::MMA)
+    out = std::string(insn.upper_half ? "fmma.hi" : "fmma.lo") + (insn.bf16 ? ".bf2" : ".h2");
   std::string operands;
   if (insn.rd_kind != RegKind::NONE) operands += reg(insn.rd_kind, insn.rd);
   if (insn.rs1_kind != RegKind::NONE) operands += (operands.empty() ? "" : ",") + reg(insn.rs1_kind, insn.rs1);

@@ -33,6 +33,8 @@ enum class Op : uint8_t {
   SFU, LDS, STS, AMOS,
   // packed FP16 and BF16
   PACKED,
+  // matrix multiply-accumulate
+  MMA,
 };
 
 // Atomic operation codes of the atomic port
@@ -62,7 +64,8 @@ struct Insn {
   uint16_t csr = 0;
   uint8_t sfu = 0;      // SfuFunc
   PackedOp packed = PackedOp::FADD;
-  bool bf16 = false;    // format bit of a packed instruction
+  bool bf16 = false;    // format bit of a packed or matrix instruction
+  bool upper_half = false;  // rows 4-7 of A for a matrix instruction
 };
 
 Insn decode(uint32_t raw);

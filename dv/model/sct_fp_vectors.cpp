@@ -2,6 +2,7 @@
 #include <cstring>
 
 #include "sct_fp.h"
+#include "sct_mma.h"
 
 using namespace sct;
 
@@ -24,6 +25,26 @@ bool packed(const char* name, unsigned rm, unsigned a, unsigned b, unsigned c, F
   return false;
 }
 
+// A matrix dot product: four words of A (two elements each), four of B and C.
+FpResult mma(const char* name, unsigned rm) {
+  const FpFormat& format = std::strcmp(name, "mma.bf2") ? kFp16 : kBf16;
+  std::array<uint16_t, kMmaTile> a{};
+  std::array<uint16_t, kMmaTile> b{};
+  unsigned word;
+  for (int k = 0; k < kMmaTile; k += 2) {
+    if (std::scanf("%x", &word) != 1) return FpResult{0, 0xFF};
+    a[k] = static_cast<uint16_t>(word);
+    a[k + 1] = static_cast<uint16_t>(word >> 16);
+  }
+  for (int k = 0; k < kMmaTile; k += 2) {
+    if (std::scanf("%x", &word) != 1) return FpResult{0, 0xFF};
+    b[k] = static_cast<uint16_t>(word);
+    b[k + 1] = static_cast<uint16_t>(word >> 16);
+  }
+  if (std::scanf("%x", &word) != 1) return FpResult{0, 0xFF};
+  return mma_dot(format, a, b, word, static_cast<int>(rm));
+}
+
 }  // namespace
 
 int main() {
@@ -32,8 +53,14 @@ int main() {
   unsigned a;
   unsigned b;
   unsigned c;
-  while (std::scanf("%23s %x %x %x %x", op, &rm, &a, &b, &c) == 5) {
+  while (std::scanf("%23s %x", op, &rm) == 2) {
     FpResult r{0, 0};
+    if (!std::strncmp(op, "mma.", 4)) {
+      r = mma(op, rm);
+      std::printf("%08x %02x\n", r.value, r.flags);
+      continue;
+    }
+    if (std::scanf("%x %x %x", &a, &b, &c) != 3) return 2;
     if (!std::strcmp(op, "add")) r = fp_add(a, b, rm);
     else if (!std::strcmp(op, "sub")) r = fp_sub(a, b, rm);
     else if (!std::strcmp(op, "mul")) r = fp_mul(a, b, rm);

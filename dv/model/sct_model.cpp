@@ -5,6 +5,7 @@
 #include <map>
 
 #include "sct_fp.h"
+#include "sct_mma.h"
 
 namespace sct {
 
@@ -696,6 +697,9 @@ ExecRecord Model::step(int warp) {
       break;
 
     // FLOATING POINT
+    case Op::MMA:
+      execute_mma(w, insn, rec, a, b, c);
+      break;
     default:
       std::memcpy(rec.addr.data(), a.data(), sizeof(a));
       std::memcpy(rec.source.data(), b.data(), sizeof(b));
@@ -964,6 +968,23 @@ void Model::execute_fp(Warp& w, const Insn& insn, ExecRecord& rec) {
     rec.value[lane] = r.value;
     rec.fflags |= r.flags;
   }
+}
+
+// A matrix instruction runs only in a group of all 32 threads. Any other group traps when the
+// instruction retires, and writes no register and no flag.
+void Model::execute_mma(Warp& w, const Insn& insn, ExecRecord& rec, const std::array<uint32_t, kWarpSize>& a,
+                        const std::array<uint32_t, kWarpSize>& b, const std::array<uint32_t, kWarpSize>& c) {
+  if (rec.mask != 0xFFFFFFFFu) {
+    rec.trap_mask = rec.mask;
+    rec.trap_cause = CAUSE_ILLEGAL_INSN;
+    return;
+  }
+  int rm = insn.rm == 7 ? ((w.fcsr >> 5) & 7) : insn.rm;
+  std::array<uint32_t, kWarpSize> d{};
+  uint8_t flags = 0;
+  mma_tile(insn.bf16 ? kBf16 : kFp16, insn.upper_half, rm, a, b, c, d, flags);
+  for (int lane = 0; lane < kWarpSize; lane++) rec.value[lane] = d[lane];
+  rec.fflags |= flags;
 }
 
 // STANDALONE RUN

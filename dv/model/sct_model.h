@@ -239,6 +239,8 @@ class Model {
   void execute_memory(Warp& w, const Insn& insn, ExecRecord& rec);
   void execute_shared(Warp& w, const Insn& insn, ExecRecord& rec);
   void execute_fp(Warp& w, const Insn& insn, ExecRecord& rec);
+  void execute_mma(Warp& w, const Insn& insn, ExecRecord& rec, const std::array<uint32_t, kWarpSize>& a,
+                   const std::array<uint32_t, kWarpSize>& b, const std::array<uint32_t, kWarpSize>& c);
   bool in_ranges(const std::vector<AddrRange>& ranges, uint32_t addr, uint32_t bytes) const;
   bool read_error(uint32_t addr, uint32_t bytes) const;
   void clear_reservations(uint32_t word, uint32_t except_thread);

@@ -17,7 +17,7 @@ import known_issues  # noqa: E402
 
 OFF_CORE = ("model:", "spike:", "selftest:")
 BUILD_FREE = ("model:fp", "spike:", "selftest:")
-MODEL_SOURCES = ["sct_model.cpp", "sct_decode.cpp", "sct_fp.cpp", "sct_kernel.cpp"]
+MODEL_SOURCES = ["sct_model.cpp", "sct_decode.cpp", "sct_fp.cpp", "sct_mma.cpp", "sct_kernel.cpp"]
 CXXFLAGS = ["-O2", "-std=c++17", "-Wall", "-Wextra"]
 
 

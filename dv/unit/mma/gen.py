@@ -202,6 +202,9 @@ def replicated(fmt, half, rng, a_row, b_column, c):
     return a_words_from_rows(rows), b_words_from_columns([b_column] * 8), [c] * WARP
 
 
+STYLES = ["clustered"] * 5 + ["wide"] * 2 + ["single"] * 2 + ["tiny", "huge", "carry"]
+
+
 def random_element(fmt, rng, centre, spread, specials):
     if rng.random() < specials:
         return special(fmt, rng.choice(["zero", "zero", "inf", "qnan", "snan", "min_sub", "max_sub", "max"]),
@@ -408,11 +411,10 @@ def main():
                         gen.trap()
 
         # Random tiles
-        styles = ["clustered"] * 5 + ["wide"] * 2 + ["single"] * 2 + ["tiny", "huge", "carry"]
         for _ in range(700):
             fmt, _ = rng.choice(FORMATS)
             rm, frm = rng.choice(rm_settings(rng))
-            gen.emit(fmt, rng.getrandbits(1), rm, frm, *random_tile(fmt, rng, rng.choice(styles)))
+            gen.emit(fmt, rng.getrandbits(1), rm, frm, *random_tile(fmt, rng, rng.choice(STYLES)))
             if rng.random() < 0.08:
                 gen.trap()
     except mc.CheckError as error:
