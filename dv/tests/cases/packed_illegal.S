@@ -49,11 +49,11 @@ case5:
   .insn r 0x7B, 0, 0x7D, f1, f2, f3
   exit
 
-// fadd.h2 with bit 26
+// fmul.h2 with bit 26
   .globl case6
 case6:
   fadd.h2 f1, f2, f3, 0
-  .insn r 0x7B, 0, 0x02, f1, f2, f3
+  .insn r 0x7B, 0, 0x12, f1, f2, f3
   exit
 
 // fmadd.bf2 with bit 26
@@ -210,7 +210,7 @@ case27:
   .globl case28
 case28:
   fadd.h2 f1, f2, f3, 0
-  .insn r 0x7B, 0, 0x02, f5, f1, f2
+  .insn r 0x7B, 0, 0x12, f5, f1, f2
   exit
 
 // LEGAL EDGES
