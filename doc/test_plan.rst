@@ -242,6 +242,65 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
        with all warps resident
      - ``packed_peak``, ``packed_peak_large``
 
+Matrix multiply-accumulate
+--------------------------
+
+Expected values come from an integer model of the arithmetic rules of the interface
+specification (section Matrix multiply-accumulate), written in Python for the unit testbench.
+The model is trusted only after two cross-checks in the same run, on every output of the
+vectors in which no truncation drops a bit and every input is finite: the exact rational sum
+rounded once must give the same result and flags, and where one product is nonzero, so must
+SoftFloat's binary32 fused multiply-add of the widened inputs. A run fails if either check
+disagrees, if fewer than 2,000 and 300 outputs took part, or if SoftFloat does not give
+0x7FC00000 with NV for a signaling NaN times one and for infinity times zero plus a quiet NaN.
+The worked examples of the specification are checked against the model in each run as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Test
+   * - One dot product repeated over the tile, with the unread rows of A full of NaNs and
+       infinities: truncation at and below 2^(E-27), negative addends cut toward zero, subnormal
+       inputs aligned at the minimum exponent, a cut that changes the result against exact rounding,
+       an exact subnormal sum with UF after a product cut to zero, ties and carries
+       into the next binade, cancellation with and without dropped bits, every rule for the
+       sign of zero, subnormal C, overflow by mode, subnormal results with and without UF, each
+       NaN and infinity rule, in both formats, both halves and every static and dynamic mode
+     - MMA unit testbench, directed vectors
+   * - Random tiles with clustered exponents (half of them with C set to cancel the products),
+       wide exponents with specials, one product per output, tiny and huge values, and C
+       just below a power of two
+     - MMA unit testbench, random vectors
+   * - Groups with a mask other than all ones between good instructions: one trap report with
+       cause 1, the group's mask, PC and core-wide warp, in the cycle the final writeback is
+       first offered, and a writeback with no register write and no flags
+     - MMA unit testbench
+   * - Writeback order, fields held under random backpressure, nothing lost, one instruction
+       every two cycles for 200 instructions back to back, the busy strobe every cycle of that
+       stream and two cycles per instruction, a reset in mid-traffic and an instruction in the
+       first cycle after it
+     - MMA unit testbench
+
+   * - The reference model's dot products against the integer model: the directed dot products
+       above in every mode and every output of 150 random tiles per format
+     - ``fp_crosscheck``
+   * - Worked examples, signaling NaNs in rows that only the upper half reads, random tiles in
+       both halves, every static mode and two dynamic ones, one product per output, and
+       accumulation through the destination across both formats, with fflags read back
+     - ``mma_ops`` (reference model only until the pipe is connected in the core)
+   * - A diverged group, a warp with an exited thread, the short second warp of a CTA of 48
+       threads, a group split inside a convergence barrier, each register field out of range,
+       bits 31:28 other than 0000 with bit 26 set, rm 101 and 110, frm 5 and 7 in the dynamic
+       mode, an illegal encoding with a register out of range, and the legal edges
+     - ``mma_illegal`` (reference model only until the pipe is connected in the core)
+
+The testbench declares a cover point for each format, rounding mode and the dynamic mode, a
+truncation that drops a bit, cancellation to zero, overflow, a subnormal output, UF, quiet and
+signaling NaNs, infinity times zero, infinities of opposite signs, an infinite result, all
+addends zero, the upper half of A, the warp-wide trap and a held writeback with an instruction
+waiting. It fails if the vectors it checked missed any of them.
+
 Divide turn
 -----------
 
