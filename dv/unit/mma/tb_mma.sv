@@ -86,8 +86,21 @@ module tb_mma;
     n = $fscanf(fd, "%h", num_insns);
     if (n != 1 || num_insns <= STREAM_INSNS || num_insns > MAX_INSNS) $fatal(1, "bad vector count");
     for (int i = 0; i < int'(num_insns); i++) begin
-      n = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h %h", f[0], f[1], f[2], f[3], f[4], f[5], f[6],
-                  f[7], f[8], f[9], f[10]);
+      n = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10]
+      );
       if (n != 11) $fatal(1, "bad header of instruction %0d", i);
       vec_bf16[i] = f[0][0];
       vec_half[i] = f[1][0];
@@ -194,36 +207,37 @@ module tb_mma;
     i = expect_q.pop_front();
     if (wb_if.warp !== vec_warp[i] || wb_if.last !== 1'b1 || wb_if.rclass !== RETIRE_OTHER ||
         wb_if.fcsr_we !== 1'b0) begin
-      $display("ERROR: insn %0d: writeback fields wrong (warp %0d last %b rclass %0d fcsr_we %b)", i,
-             wb_if.warp, wb_if.last, wb_if.rclass, wb_if.fcsr_we);
+      $display("ERROR: insn %0d: writeback fields wrong (warp %0d last %b rclass %0d fcsr_we %b)",
+               i, wb_if.warp, wb_if.last, wb_if.rclass, wb_if.fcsr_we);
       errors++;
     end
     if (is_trap(i)) begin
       checked_traps++;
       if (wb_if.rd_we !== 1'b0 || wb_if.mask !== '0 || wb_if.fflags !== '0) begin
-        $display("ERROR: insn %0d mask %08h: trapping writeback has rd_we %b mask %08h fflags %05b", i,
-               vec_mask[i], wb_if.rd_we, wb_if.mask, wb_if.fflags);
+        $display("ERROR: insn %0d mask %08h: trapping writeback has rd_we %b mask %08h fflags %05b",
+                 i, vec_mask[i], wb_if.rd_we, wb_if.mask, wb_if.fflags);
         errors++;
       end
     end else begin
       if (wb_if.rd !== {1'b1, vec_rd[i]} || wb_if.rd_we !== 1'b1 ||
           wb_if.mask !== '1 || wb_if.whole !== 1'b1) begin
-        $display("ERROR: insn %0d: writeback rd %0h rd_we %b mask %08h whole %b", i, wb_if.rd, wb_if.rd_we,
-               wb_if.mask, wb_if.whole);
+        $display("ERROR: insn %0d: writeback rd %0h rd_we %b mask %08h whole %b", i, wb_if.rd,
+                 wb_if.rd_we, wb_if.mask, wb_if.whole);
         errors++;
       end
       if (wb_if.fflags !== vec_flags[i]) begin
         $display("ERROR: insn %0d %s half %0d rm %0d frm %0d: fflags %05b, expected %05b", i,
-               vec_bf16[i] ? "BF16" : "FP16", vec_half[i], vec_rm[i], vec_frm[i], wb_if.fflags,
-               vec_flags[i]);
+                 vec_bf16[i] ? "BF16" : "FP16", vec_half[i], vec_rm[i], vec_frm[i], wb_if.fflags,
+                 vec_flags[i]);
         errors++;
       end
       for (int t = 0; t < WARP_SIZE; t++) begin
         checked_words++;
         if (wb_if.data[t] !== vec_d[i][t]) begin
-          $display("ERROR: insn %0d %s half %0d rm %0d frm %0d thread %0d: C %08h gave %08h, expected %08h",
-                 i, vec_bf16[i] ? "BF16" : "FP16", vec_half[i], vec_rm[i], vec_frm[i], t,
-                 vec_c[i][t], wb_if.data[t], vec_d[i][t]);
+          $display(
+              "ERROR: insn %0d %s half %0d rm %0d frm %0d thread %0d: C %08h gave %08h, expected %08h",
+              i, vec_bf16[i] ? "BF16" : "FP16", vec_half[i], vec_rm[i], vec_frm[i], t, vec_c[i][t],
+              wb_if.data[t], vec_d[i][t]);
           errors++;
         end
       end
@@ -245,17 +259,19 @@ module tb_mma;
       $display("ERROR: trap valid %b, expected %b", trap_if.valid, expected);
       errors++;
     end else if (expected) begin
-      if (trap_if.warp !== global_of(PARTITION, vec_warp[i]) || trap_if.mask !== vec_mask[i] ||
-          trap_if.pc !== 32'h2000 + 32'(i) * 4 || trap_if.cause !== CAUSE_ILLEGAL_INSN) begin
+      if (trap_if.warp !== global_of(
+              PARTITION, vec_warp[i]
+          ) || trap_if.mask !== vec_mask[i] || trap_if.pc !== 32'h2000 + 32'(i) * 4 ||
+              trap_if.cause !== CAUSE_ILLEGAL_INSN) begin
         $display("ERROR: insn %0d: trap warp %0d mask %08h pc %08h cause %0d", i, trap_if.warp,
-               trap_if.mask, trap_if.pc, trap_if.cause);
+                 trap_if.mask, trap_if.pc, trap_if.cause);
         errors++;
       end
     end
   endtask
 
   task automatic reset_in_traffic();
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     dropped = expect_q.size();
     expect_q.delete();
     wb_hold = 1'b0;
@@ -271,7 +287,7 @@ module tb_mma;
       #1;
       if (wb_if.valid !== 1'b0 || trap_if.valid !== 1'b0 || mma_if.ready !== 1'b0) begin
         $display("ERROR: reset: wb valid %b trap valid %b ready %b", wb_if.valid, trap_if.valid,
-               mma_if.ready);
+                 mma_if.ready);
         errors++;
       end
     end
@@ -329,10 +345,17 @@ module tb_mma;
       force_offer = 1'b0;
 
       #1;
-      if ($isunknown(wb_if.valid) || $isunknown(trap_if.valid) || $isunknown(mma_if.ready) ||
-          $isunknown(perf_if.mma_busy)) begin
-        $display("ERROR: unknown handshake: wb valid %b trap valid %b ready %b busy %b", wb_if.valid,
-               trap_if.valid, mma_if.ready, perf_if.mma_busy);
+      if ($isunknown(
+              wb_if.valid
+          ) || $isunknown(
+              trap_if.valid
+          ) || $isunknown(
+              mma_if.ready
+          ) || $isunknown(
+              perf_if.mma_busy
+          )) begin
+        $display("ERROR: unknown handshake: wb valid %b trap valid %b ready %b busy %b",
+                 wb_if.valid, trap_if.valid, mma_if.ready, perf_if.mma_busy);
         errors++;
       end
       check_trap_report();
@@ -386,8 +409,9 @@ module tb_mma;
           errors++;
         end
         if (sent >= 1 && sent < STREAM_INSNS && cycle - last_accept != 2 && last_accept != 0) begin
-          $display("ERROR: insn %0d accepted %0d cycles after the one before in the back-to-back stream",
-                 sent, cycle - last_accept);
+          $display(
+              "ERROR: insn %0d accepted %0d cycles after the one before in the back-to-back stream",
+              sent, cycle - last_accept);
           errors++;
         end
         if (sent == 0) stream_first = cycle;
@@ -416,8 +440,9 @@ module tb_mma;
         errors++;
       end
     end
-    $display("tb_mma: %0d instructions, %0d words and %0d trap reports checked, %0d dropped by the reset",
-             num_insns, checked_words, checked_traps, dropped);
+    $display(
+        "tb_mma: %0d instructions, %0d words and %0d trap reports checked, %0d dropped by the reset",
+        num_insns, checked_words, checked_traps, dropped);
     $display("tb_mma: %0d back-to-back instructions accepted in %0d cycles, %0d busy cycles",
              STREAM_INSNS, stream_last - stream_first + 1, busy_cycles);
     $display("tb_mma: %0d writeback stall cycles, %0d of them with an instruction waiting",
@@ -431,28 +456,50 @@ module tb_mma;
   logic wb_take;
   assign wb_take = wb_if.valid && wb_if.ready;
 
-  c_fp16: cover property (@(posedge clk) wb_take && taken_tags[TAG_FP16]);
-  c_bf16: cover property (@(posedge clk) wb_take && taken_tags[TAG_BF16]);
-  c_rne: cover property (@(posedge clk) wb_take && taken_tags[TAG_RNE]);
-  c_rtz: cover property (@(posedge clk) wb_take && taken_tags[TAG_RTZ]);
-  c_rdn: cover property (@(posedge clk) wb_take && taken_tags[TAG_RDN]);
-  c_rup: cover property (@(posedge clk) wb_take && taken_tags[TAG_RUP]);
-  c_rmm: cover property (@(posedge clk) wb_take && taken_tags[TAG_RMM]);
-  c_dynamic: cover property (@(posedge clk) wb_take && taken_tags[TAG_DYNAMIC]);
-  c_dropped: cover property (@(posedge clk) wb_take && taken_tags[TAG_DROPPED]);
-  c_cancelled: cover property (@(posedge clk) wb_take && taken_tags[TAG_CANCELLED]);
-  c_overflow: cover property (@(posedge clk) wb_take && taken_tags[TAG_OVERFLOW]);
-  c_subnormal: cover property (@(posedge clk) wb_take && taken_tags[TAG_SUBNORMAL]);
-  c_underflow: cover property (@(posedge clk) wb_take && taken_tags[TAG_UNDERFLOW]);
-  c_qnan: cover property (@(posedge clk) wb_take && taken_tags[TAG_QNAN]);
-  c_snan: cover property (@(posedge clk) wb_take && taken_tags[TAG_SNAN]);
-  c_inf_zero: cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_ZERO]);
-  c_inf_cancel: cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_CANCEL]);
-  c_inf_result: cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_RESULT]);
-  c_all_zero: cover property (@(posedge clk) wb_take && taken_tags[TAG_ALL_ZERO]);
-  c_trap: cover property (@(posedge clk) trap_if.valid);
-  c_half_hi: cover property (@(posedge clk) wb_take && taken_tags[TAG_HALF_HI]);
-  c_held_stream: cover property (@(posedge clk) wb_if.valid && !wb_if.ready && mma_if.valid);
+  c_fp16 :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_FP16]);
+  c_bf16 :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_BF16]);
+  c_rne :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_RNE]);
+  c_rtz :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_RTZ]);
+  c_rdn :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_RDN]);
+  c_rup :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_RUP]);
+  c_rmm :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_RMM]);
+  c_dynamic :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_DYNAMIC]);
+  c_dropped :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_DROPPED]);
+  c_cancelled :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_CANCELLED]);
+  c_overflow :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_OVERFLOW]);
+  c_subnormal :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_SUBNORMAL]);
+  c_underflow :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_UNDERFLOW]);
+  c_qnan :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_QNAN]);
+  c_snan :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_SNAN]);
+  c_inf_zero :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_ZERO]);
+  c_inf_cancel :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_CANCEL]);
+  c_inf_result :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_INF_RESULT]);
+  c_all_zero :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_ALL_ZERO]);
+  c_trap :
+  cover property (@(posedge clk) trap_if.valid);
+  c_half_hi :
+  cover property (@(posedge clk) wb_take && taken_tags[TAG_HALF_HI]);
+  c_held_stream :
+  cover property (@(posedge clk) wb_if.valid && !wb_if.ready && mma_if.valid);
 
   // Watchdog
   int unsigned quiet_cycles;
