@@ -891,6 +891,11 @@ testbench.
      - RDN
      - 0xBF800001
      - NX
+   * - FP16, 2^-24 x 1.0 (0x0001, 0x3C00), C = 2^-41 (0x2B000000). The subnormal input counts
+       with exponent -14, so E is -13 and C is cut to zero
+     - RNE
+     - 0x33800000
+     - NX
    * - BF16, 2^-100 x 2^-30 (0x0D80, 0x3080) and 2^-126 x 2^-40 (0x0080, 0x2B80), C = +0. E is
        -129, the second product is cut to zero and the sum 2^-130 is an exact subnormal
      - RNE
