@@ -371,6 +371,7 @@ def check_examples():
         (mo.FP16, [0x3C00], [0x3C00], 0x33820000, mo.RUP, 0x3F800001, mo.NX),
         (mo.FP16, [0xBC00], [0x3C00], 0xB3820000, mo.RNE, 0xBF800000, mo.NX),
         (mo.FP16, [0xBC00], [0x3C00], 0xB3820000, mo.RDN, 0xBF800001, mo.NX),
+        (mo.FP16, [0x0001], [0x3C00], 0x2B000000, mo.RNE, 0x33800000, mo.NX),
         (mo.BF16, [0x0D80, 0x0080], [0x3080, 0x2B80], 0, mo.RNE, 0x00080000, mo.NX | mo.UF),
         (mo.BF16, [0x0D80], [0x3080], 0, mo.RNE, 0x00080000, 0),
         (mo.FP16, [0x3C00, 0x0400], [0x3C00, 0x0400], 0xBF800000, mo.RNE, 0x00000000, mo.NX),
