@@ -777,8 +777,7 @@ Warp-wide rule and traps
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A matrix instruction is executed only by a group that holds all 32 threads of a warp launched
-with 32 threads. It is executed by the pipe, which sees the instruction's active mask, and
-the rule there is that the mask is all ones. Any other group (a diverged group, a warp with an
+with 32 threads. The pipe checks this as an active mask of all ones. Any other group (a diverged group, a warp with an
 exited thread or a warp launched with fewer threads) raises cause 1 with the group's mask and
 PC. It writes no register and changes no flag. This trap is found after issue and is reported
 when the instruction retires, like a misaligned access, so later instructions of the same
@@ -858,7 +857,7 @@ Zero results take their sign by these rules:
   of them is negative, and +0 otherwise.
 - A nonzero sum keeps its sign when it rounds to zero.
 
-The flags of the 32 outputs are ORed into the warp's fflags. Unused A rows raise no flag.
+The flags of the 32 outputs are ORed into the warp's fflags.
 
 Examples
 ~~~~~~~~
