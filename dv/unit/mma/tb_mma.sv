@@ -391,12 +391,10 @@ module tb_mma;
       end
 
       // Busy and rate
-      // The first beat may be computed from the staging register before ready rises, so
-      // busy can lead the handshake by a cycle.
       if (perf_if.mma_busy) begin
         busy_cycles++;
-        if (expect_q.size() == 0 && !mma_if.valid) begin
-          $display("ERROR: mma_busy with no instruction offered or in the pipe");
+        if (expect_q.size() == 0 && !(mma_if.valid && mma_if.ready)) begin
+          $display("ERROR: mma_busy with no accepted instruction in the pipe");
           errors++;
         end
       end else if (sent >= 2 && sent < STREAM_INSNS && expect_q.size() != 0) begin
