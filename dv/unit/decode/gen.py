@@ -259,9 +259,11 @@ def cases():
                              rs2=reg("f14"), rs3=reg("f12"), rm=f3, imm=fmt)
                 add(packed(funct5, fmt, f3, "f12", "f13", "f14"),
                     trap("ILLEGAL_INSN") if f3 in (5, 6) else expect)
-        # Bit 26 set on every function, and every function value not in the table
+        # Bit 26 set on every function outside the matrix encodings (function 0000x), and every
+        # function value not in the table
         for funct5 in range(32):
-            add(packed(funct5, fmt, 0, "f1", "f2", "f3", bit26=1), trap("ILLEGAL_INSN"))
+            if funct5 >= 2:
+                add(packed(funct5, fmt, 0, "f1", "f2", "f3", bit26=1), trap("ILLEGAL_INSN"))
             if not any(f == funct5 for f, _ in valid):
                 for f3 in (0, 7):
                     add(packed(funct5, fmt, f3, "f1", "f2", "f3"), trap("ILLEGAL_INSN"))
