@@ -438,6 +438,10 @@ module tb_mma;
         errors++;
       end
     end
+    if (held_input_cycles == 0) begin
+      $display("ERROR: no writeback was held with an instruction waiting");
+      errors++;
+    end
     $display(
         "tb_mma: %0d instructions, %0d words and %0d trap reports checked, %0d dropped by the reset",
         num_insns, checked_words, checked_traps, dropped);
