@@ -1,9 +1,11 @@
 // Self-checking testbench of the matrix multiply-accumulate pipe against the integer model.
-module tb_mma;
+module tb_mma
   import sct_cfg_pkg::*;
   import sct_pkg::*;
+#(
+    parameter int unsigned PARTITION = 1
+);
 
-  localparam int unsigned PARTITION = 1;
   localparam int unsigned MAX_INSNS = 4096;
   localparam int unsigned TIMEOUT_CYCLES = 2000;
   localparam int unsigned STREAM_INSNS = 200;  // first instructions, sent back to back
