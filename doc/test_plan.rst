@@ -282,9 +282,6 @@ The worked examples of the specification are checked against the model in each r
        first cycle after it
      - MMA unit testbench
 
-The MMA unit testbench runs twice, on the Large build in partition 1 (``unit-mma``) and on the
-Small build in partition 0 (``unit-mma_small``), on the same vectors.
-
    * - The reference model's dot products against the integer model: the directed dot products
        above in every mode and every output of 150 random tiles per format
      - ``fp_crosscheck``
@@ -303,6 +300,9 @@ truncation that drops a bit, cancellation to zero, overflow, a subnormal output,
 signaling NaNs, infinity times zero, infinities of opposite signs, an infinite result, all
 addends zero, the upper half of A, the warp-wide trap and a held writeback with an instruction
 waiting. It fails if the vectors it checked missed any of them.
+
+The MMA unit testbench runs twice, on the Large build in partition 1 (``unit-mma``) and on the
+Small build in partition 0 (``unit-mma_small``), on the same vectors.
 
 Divide turn
 -----------
