@@ -1196,6 +1196,11 @@ wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
      - RO
      - cycles in which the partition issues nothing, has instructions in flight and has no
        buffered instruction
+   * - 0x180, 0x184
+     - MMA_BUSY0, MMA_BUSY1
+     - RO
+     - cycles in which the partition's matrix pipe holds a beat of an accepted instruction, two
+       for each instruction
 
 Partition 1 counters read zero in the Small build. The C header ``sw/sct_regs.h`` gives the same
 map.

@@ -120,9 +120,9 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   or an unwritten register). It moves a complete instruction (every operand read and its data
   held) into the staging register of its pipe when that is empty or sends its last beat in the
   same cycle, strobes ``collected`` for the unit, and presents the instruction to the pipe as
-  beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
-  the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
-  ``use_imm`` themselves.
+  beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU and
+  the matrix pipe are the exceptions and take all 32 lanes in one transfer (see below). Pipes
+  apply ``imm`` and ``use_imm`` themselves.
 - The staging register keeps the lanes of the beat on offer and the upper lanes apart. Taking
   beat 0 shifts the upper lanes down, so a, b and c leave straight from registers, with no
   select on the beat in front of the pipe.
@@ -350,6 +350,13 @@ The collector feeds the pipe like the others, with three changes:
   needs a whole row of A and a whole column of B, and no beat split of the lanes applies;
 - a fifth pipe on the collector's crossbar, selected by ``PIPE_MMA``;
 - a fifth writeback source per partition, which sends one whole row like the FMA pipe.
+
+The scheduler lets at most three collector units hold matrix instructions at once, as for the
+LSU. The pipe takes an instruction every other cycle like the FMA pipe, but a held writeback
+stops it, and the fourth unit keeps the other pipes going meanwhile. The dynamic rounding mode
+is checked at issue as for the FMA pipe. Matrix writebacks use the collector's fifth writeback
+port and the fifth slot of ``sct_retire_if``, and the pipe's trap report is a further trap
+source of dispatch in its partition, like the ALU's.
 
 The staging register presents the instruction on ``sct_mma_if`` and keeps it until
 ``pipe.ready``. The pipe reads the rows straight from it in both beats and raises ``ready`` in
@@ -1082,7 +1089,7 @@ Writeback and retire classes
    * - Instruction
      - rclass
      - When its ``last`` writeback is sent
-   * - ALU, FMA, SFU, control, CSR
+   * - ALU, FMA, SFU, matrix, control, CSR
      - other
      - after its result is computed (control: after the branch transfer is taken)
    * - Global or shared load

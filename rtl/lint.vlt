@@ -24,7 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/pkg/sct_pkg.sv" -match "*'warp'*"
 // The AXI response codes are shared with the testbenches' slave models; the RTL tests bit 1 only.
 lint_off -rule UNUSEDPARAM -file "*/pkg/sct_pkg.sv" -match "*AXI_RESP_*"
 
-// The core does not instantiate the matrix pipe yet, so nothing at the top drives or reads its
-// busy strobe or decodes its imm fields. The unit's own lint reads both.
-lint_off -rule UNUSEDSIGNAL -file "*/if/sct_perf_part_if.sv" -match "*'mma_busy'*"
-lint_off -rule UNUSEDPARAM -file "*/pkg/sct_pkg.sv" -match "*MMA_IMM_*"
+// The argument of the half-lane unpack function is reported against sct_fma's own bf16 once the
+// half-lane module is inlined into sct_fma; the two are separate scopes.
+lint_off -rule VARHIDDEN -file "*/fma/sct_fma_half.sv" -match "*'bf16'*"

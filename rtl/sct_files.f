@@ -42,7 +42,9 @@ sched/sct_sched_replay.sv
 sched/sct_sched.sv
 opc/sct_opc_arb.sv
 opc/sct_opc_cu.sv
+opc/sct_opc_read.sv
 opc/sct_opc_stage.sv
+opc/sct_opc_stage_mma.sv
 opc/sct_opc.sv
 alu/sct_alu_div.sv
 alu/sct_alu_warp.sv

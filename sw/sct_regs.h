@@ -38,6 +38,7 @@
 #define SCT_REG_MISS_QUEUED    0x16Cu
 #define SCT_REG_STALL_SB(p)    (0x170u + 4u * (p))
 #define SCT_REG_STALL_EMPTY(p) (0x178u + 4u * (p))
+#define SCT_REG_MMA_BUSY(p)    (0x180u + 4u * (p))
 
 /* ID fields */
 #define SCT_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)

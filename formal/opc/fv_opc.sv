@@ -30,8 +30,9 @@ module fv_opc
 
   sct_warp_ctl_if warp_ctl ();
   sct_issue_if issue ();
-  sct_pipe_if to_pipe[NUM_PIPES-1] ();
+  sct_pipe_if to_pipe[3] ();
   sct_lsu_in_if to_lsu ();
+  sct_mma_if to_mma ();
   sct_wb_if wb[NUM_WB] ();
   sct_retire_if retire ();
   sct_perf_part_if perf ();
@@ -53,11 +54,12 @@ module fv_opc
   assign issue.replay           = 1'b0;
   assign issue.fcsr             = '0;
 
-  for (genvar q = 0; q < NUM_PIPES - 1; q++) begin : g_pipe
+  for (genvar q = 0; q < 3; q++) begin : g_pipe
     assign to_pipe[q].ready = pipe_ready_i[q];
   end
 
-  assign to_lsu.ready = pipe_ready_i[NUM_PIPES-1];
+  assign to_lsu.ready = pipe_ready_i[PIPE_LSU];
+  assign to_mma.ready = pipe_ready_i[PIPE_MMA];
 
   for (genvar p = 0; p < NUM_WB; p++) begin : g_wb
     assign wb[p].valid   = wb_valid_i[p];
@@ -85,10 +87,12 @@ module fv_opc
       .to_fma  (to_pipe[1]),
       .to_sfu  (to_pipe[2]),
       .to_lsu  (to_lsu),
+      .to_mma  (to_mma),
       .wb_alu  (wb[0]),
       .wb_fma  (wb[1]),
       .wb_sfu  (wb[2]),
       .wb_lsu  (wb[3]),
+      .wb_mma  (wb[4]),
       .retire  (retire),
       .perf    (perf)
   );
@@ -148,7 +152,7 @@ module fv_opc
   always_comb begin
     if (issue_valid_i) begin
       assume (!busy_q[issue_cu_i] || issue.collected[issue_cu_i]);
-      assume (issue_uop_i.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU, PIPE_LSU});
+      assume (issue_uop_i.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU, PIPE_LSU, PIPE_MMA});
       assume (issue_uop_i.rs1.num[4:2] == '0);
       assume (issue_uop_i.rs2.num[4:2] == '0);
       assume (issue_uop_i.rs3.num[4:2] == '0);

@@ -17,7 +17,14 @@ module fv_opc_props
     input logic [NUM_CU-1:0] cu_valid,
     input logic [NUM_OPS-1:0] cu_need[NUM_CU],
     input logic [NUM_OPS-1:0] cu_inflight[NUM_CU],
-    input logic [NUM_OPS-1:0] cu_grant[NUM_CU]
+    input logic [NUM_OPS-1:0] cu_grant[NUM_CU],
+
+    input logic       mma_valid,
+    input logic       mma_ready,
+    input opc_head_t  mma_head,
+    input warp_data_t mma_a,
+    input warp_data_t mma_b,
+    input warp_data_t mma_c
 );
 
   logic               past_valid_q;
@@ -30,6 +37,26 @@ module fv_opc_props
     need_q       <= cu_need;
     grant_q      <= cu_grant;
     load_q       <= cu_load;
+  end
+
+  // MATRIX STAGING HELD
+  // A matrix instruction on offer keeps its head and its three whole rows until it is taken.
+  logic                            mma_held_q;
+  logic [   $bits(opc_head_t)-1:0] mma_head_q;
+  logic [3*$bits(warp_data_t)-1:0] mma_rows_q;
+
+  always_ff @(posedge clk_i) begin
+    mma_held_q <= rst_ni && mma_valid && !mma_ready;
+    mma_head_q <= mma_head;
+    mma_rows_q <= {mma_a, mma_b, mma_c};
+  end
+
+  always_comb begin
+    if (rst_ni && past_valid_q && mma_held_q) begin
+      assert (mma_valid);
+      assert (mma_head == mma_head_q);
+      assert ({mma_a, mma_b, mma_c} == mma_rows_q);
+    end
   end
 
   // ONE ACCESS PER BANK
@@ -87,5 +114,11 @@ bind sct_opc fv_opc_props u_fv_opc_props (
     .cu_valid    (cu_valid),
     .cu_need     (cu_need),
     .cu_inflight (cu_inflight),
-    .cu_grant    (cu_grant)
+    .cu_grant    (cu_grant),
+    .mma_valid   (to_mma.valid),
+    .mma_ready   (to_mma.ready),
+    .mma_head    (pipe_head[STAGE_MMA]),
+    .mma_a       (to_mma.a),
+    .mma_b       (to_mma.b),
+    .mma_c       (to_mma.c)
 );

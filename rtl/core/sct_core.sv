@@ -102,6 +102,7 @@ module sct_core
 
   sct_trap_if trap_sched[NUM_PARTITIONS] ();
   sct_trap_if trap_alu[NUM_PARTITIONS] ();
+  sct_trap_if trap_mma[NUM_PARTITIONS] ();
   sct_cta_if cta[NUM_PARTITIONS] ();
   sct_redirect_if redirect[NUM_PARTITIONS] ();
   sct_ibuf_if ibuf[NUM_PARTITIONS] ();
@@ -138,6 +139,7 @@ module sct_core
       .cta           (cta),
       .trap_sched    (trap_sched),
       .trap_alu      (trap_alu),
+      .trap_mma      (trap_mma),
       .trap_lsu      (trap_lsu),
       .ctrl          (ctrl),
       .status        (status)
@@ -170,9 +172,11 @@ module sct_core
     sct_pipe_if to_alu ();
     sct_pipe_if to_fma ();
     sct_pipe_if to_sfu ();
+    sct_mma_if to_mma ();
     sct_wb_if wb_alu ();
     sct_wb_if wb_fma ();
     sct_wb_if wb_sfu ();
+    sct_wb_if wb_mma ();
 
     sct_converge #(
         .PARTITION(p)
@@ -212,10 +216,12 @@ module sct_core
         .to_alu  (to_alu),
         .to_fma  (to_fma),
         .to_sfu  (to_sfu),
+        .to_mma  (to_mma),
         .to_lsu  (to_lsu[p]),
         .wb_alu  (wb_alu),
         .wb_fma  (wb_fma),
         .wb_sfu  (wb_sfu),
+        .wb_mma  (wb_mma),
         .wb_lsu  (wb_lsu[p]),
         .retire  (retire),
         .perf    (perf_part[p])
@@ -248,6 +254,17 @@ module sct_core
         .rst_ni(rst_n),
         .pipe  (to_sfu),
         .wb    (wb_sfu),
+        .perf  (perf_part[p])
+    );
+
+    sct_mma #(
+        .PARTITION(p)
+    ) u_mma (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .pipe  (to_mma),
+        .wb    (wb_mma),
+        .trap  (trap_mma[p]),
         .perf  (perf_part[p])
     );
   end

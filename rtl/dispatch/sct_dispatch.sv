@@ -21,6 +21,7 @@ module sct_dispatch
     sct_cta_if.dispatch      cta       [NUM_PARTITIONS],
     sct_trap_if.dispatch     trap_sched[NUM_PARTITIONS],
     sct_trap_if.dispatch     trap_alu  [NUM_PARTITIONS],
+    sct_trap_if.dispatch     trap_mma  [NUM_PARTITIONS],
     sct_trap_if.dispatch     trap_lsu,
     sct_ctrl_if.dispatch     ctrl,
     sct_status_if.dispatch   status
@@ -30,7 +31,7 @@ module sct_dispatch
   localparam int unsigned WARP_CNT_W = $clog2(NUM_WARPS + 1);
   localparam int unsigned SMEM_IDX_W = (SMEM_GRANULES > 1) ? $clog2(SMEM_GRANULES) : 1;
   localparam int unsigned THREAD_W = 11;
-  localparam int unsigned NUM_TRAP_SRC = 2 * NUM_PARTITIONS + 1;
+  localparam int unsigned NUM_TRAP_SRC = 3 * NUM_PARTITIONS + 1;
   localparam int unsigned DONE_DEPTH = 4;
   localparam int unsigned DONE_PTR_W = $clog2(DONE_DEPTH);
   localparam int unsigned IDLE_DELAY = 3;
@@ -269,9 +270,9 @@ module sct_dispatch
   done_t trap_info_in_q[NUM_TRAP_SRC];
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_trap_src
-    assign trap_in_valid[2*p] = trap_sched[p].valid;
-    assign trap_in_warp[2*p] = trap_sched[p].warp;
-    assign trap_in_info[2*p] = '{
+    assign trap_in_valid[3*p] = trap_sched[p].valid;
+    assign trap_in_warp[3*p] = trap_sched[p].warp;
+    assign trap_in_info[3*p] = '{
             cta: '0,
             status: DONE_TRAP,
             warp: '0,
@@ -279,15 +280,25 @@ module sct_dispatch
             pc: trap_sched[p].pc,
             cause: trap_sched[p].cause
         };
-    assign trap_in_valid[2*p+1] = trap_alu[p].valid;
-    assign trap_in_warp[2*p+1] = trap_alu[p].warp;
-    assign trap_in_info[2*p+1] = '{
+    assign trap_in_valid[3*p+1] = trap_alu[p].valid;
+    assign trap_in_warp[3*p+1] = trap_alu[p].warp;
+    assign trap_in_info[3*p+1] = '{
             cta: '0,
             status: DONE_TRAP,
             warp: '0,
             mask: trap_alu[p].mask,
             pc: trap_alu[p].pc,
             cause: trap_alu[p].cause
+        };
+    assign trap_in_valid[3*p+2] = trap_mma[p].valid;
+    assign trap_in_warp[3*p+2] = trap_mma[p].warp;
+    assign trap_in_info[3*p+2] = '{
+            cta: '0,
+            status: DONE_TRAP,
+            warp: '0,
+            mask: trap_mma[p].mask,
+            pc: trap_mma[p].pc,
+            cause: trap_mma[p].cause
         };
   end
 

@@ -431,59 +431,68 @@ module sct_fetch_decode
         dec.rs2_re = 1'b1;
         dec.rm = funct3;
         dec.imm[PK_IMM_BF16] = inst_i[25];
-        illegal = inst_i[26];
-        unique case (funct5)
-          5'b00000, 5'b00001, 5'b00010: begin
-            dec.func = 6'(int'(PK_FADD) + int'(funct5[1:0]));
-            if (rm_bad) illegal = 1'b1;
-          end
-          5'b00100: begin
-            dec.rm = '0;
-            unique case (funct3)
-              3'b000:  dec.func = 6'(PK_FSGNJ);
-              3'b001:  dec.func = 6'(PK_FSGNJN);
-              3'b010:  dec.func = 6'(PK_FSGNJX);
-              default: illegal = 1'b1;
-            endcase
-          end
-          5'b00101: begin
-            dec.rm = '0;
-            unique case (funct3)
-              3'b000:  dec.func = 6'(PK_FMIN);
-              3'b001:  dec.func = 6'(PK_FMAX);
-              default: illegal = 1'b1;
-            endcase
-          end
-          5'b01000: begin
-            dec.func = 6'(PK_FCVT_PS);
-            if (rm_bad) illegal = 1'b1;
-          end
-          5'b01001: begin
-            dec.func = 6'(PK_FCVT_SP);
-            dec.rs2 = '0;
-            dec.rs2_re = 1'b0;
-            dec.imm[PK_IMM_ELEMENT] = rs2_num[0];
-            if ((funct3 != 3'b000) || (rs2_num[4:1] != 4'd0)) illegal = 1'b1;
-          end
-          5'b10100: begin
-            dec.rm = '0;
-            dec.rd.fp = 1'b0;
-            unique case (funct3)
-              3'b000:  dec.func = 6'(PK_FLE);
-              3'b001:  dec.func = 6'(PK_FLT);
-              3'b010:  dec.func = 6'(PK_FEQ);
-              default: illegal = 1'b1;
-            endcase
-          end
-          5'b11000, 5'b11001, 5'b11010, 5'b11011: begin
-            // The fused forms accumulate into rd, read as the third source.
-            dec.rs3 = '{fp: 1'b1, num: rd_num};
-            dec.rs3_re = 1'b1;
-            dec.func = 6'(int'(PK_FMADD) + int'(funct5[1:0]));
-            if (rm_bad) illegal = 1'b1;
-          end
-          default: illegal = 1'b1;
-        endcase
+        if (inst_i[26]) begin
+          // Matrix multiply-accumulate, with rd read as the accumulator
+          dec.pipe = PIPE_MMA;
+          dec.rs3 = '{fp: 1'b1, num: rd_num};
+          dec.rs3_re = 1'b1;
+          dec.imm[MMA_IMM_BF16] = inst_i[25];
+          dec.imm[MMA_IMM_HALF] = inst_i[27];
+          illegal = (inst_i[31:28] != 4'b0000) || rm_bad;
+        end else begin
+          unique case (funct5)
+            5'b00000, 5'b00001, 5'b00010: begin
+              dec.func = 6'(int'(PK_FADD) + int'(funct5[1:0]));
+              if (rm_bad) illegal = 1'b1;
+            end
+            5'b00100: begin
+              dec.rm = '0;
+              unique case (funct3)
+                3'b000:  dec.func = 6'(PK_FSGNJ);
+                3'b001:  dec.func = 6'(PK_FSGNJN);
+                3'b010:  dec.func = 6'(PK_FSGNJX);
+                default: illegal = 1'b1;
+              endcase
+            end
+            5'b00101: begin
+              dec.rm = '0;
+              unique case (funct3)
+                3'b000:  dec.func = 6'(PK_FMIN);
+                3'b001:  dec.func = 6'(PK_FMAX);
+                default: illegal = 1'b1;
+              endcase
+            end
+            5'b01000: begin
+              dec.func = 6'(PK_FCVT_PS);
+              if (rm_bad) illegal = 1'b1;
+            end
+            5'b01001: begin
+              dec.func = 6'(PK_FCVT_SP);
+              dec.rs2 = '0;
+              dec.rs2_re = 1'b0;
+              dec.imm[PK_IMM_ELEMENT] = rs2_num[0];
+              if ((funct3 != 3'b000) || (rs2_num[4:1] != 4'd0)) illegal = 1'b1;
+            end
+            5'b10100: begin
+              dec.rm = '0;
+              dec.rd.fp = 1'b0;
+              unique case (funct3)
+                3'b000:  dec.func = 6'(PK_FLE);
+                3'b001:  dec.func = 6'(PK_FLT);
+                3'b010:  dec.func = 6'(PK_FEQ);
+                default: illegal = 1'b1;
+              endcase
+            end
+            5'b11000, 5'b11001, 5'b11010, 5'b11011: begin
+              // The fused forms accumulate into rd, read as the third source.
+              dec.rs3 = '{fp: 1'b1, num: rd_num};
+              dec.rs3_re = 1'b1;
+              dec.func = 6'(int'(PK_FMADD) + int'(funct5[1:0]));
+              if (rm_bad) illegal = 1'b1;
+            end
+            default: illegal = 1'b1;
+          endcase
+        end
       end
 
       OPC_CUSTOM0: begin

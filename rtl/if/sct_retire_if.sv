@@ -4,7 +4,7 @@ interface sct_retire_if;
   import sct_cfg_pkg::*;
   import sct_pkg::*;
 
-  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORTS = 5;
 
   logic                valid  [PORTS];
   lwarp_id_t           warp   [PORTS];

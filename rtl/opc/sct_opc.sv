@@ -16,22 +16,23 @@ module sct_opc
     sct_pipe_if.opc   to_fma,
     sct_pipe_if.opc   to_sfu,
     sct_lsu_in_if.opc to_lsu,
+    sct_mma_if.opc    to_mma,
 
     sct_wb_if.opc wb_alu,
     sct_wb_if.opc wb_fma,
     sct_wb_if.opc wb_sfu,
     sct_wb_if.opc wb_lsu,
+    sct_wb_if.opc wb_mma,
 
     sct_retire_if.opc    retire,
     sct_perf_part_if.opc perf
 );
 
-  localparam int unsigned NUM_REQ = NUM_CU * NUM_OPS;  // read requesters per bank
-
   localparam int unsigned STAGE_ALU = 32'(PIPE_ALU);
   localparam int unsigned STAGE_FMA = 32'(PIPE_FMA);
   localparam int unsigned STAGE_SFU = 32'(PIPE_SFU);
   localparam int unsigned STAGE_LSU = 32'(PIPE_LSU);
+  localparam int unsigned STAGE_MMA = 32'(PIPE_MMA);
 
   typedef logic [GRANULE_W-1:0] granule_t;
   typedef logic [REG_SLOTS-1:0] slot_mask_t;
@@ -81,6 +82,7 @@ module sct_opc
   `SCT_OPC_WB_PORT(1, wb_fma)
   `SCT_OPC_WB_PORT(2, wb_sfu)
   `SCT_OPC_WB_PORT(3, wb_lsu)
+  `SCT_OPC_WB_PORT(4, wb_mma)
   `undef SCT_OPC_WB_PORT
 
   // WRITE CLASSIFICATION
@@ -294,75 +296,26 @@ module sct_opc
 
   // READ ARBITRATION
   // A bank that any writeback asks for serves no operand read in that cycle.
-  logic [NUM_BANKS-1:0] read_open;
-  logic [  NUM_REQ-1:0] read_req  [NUM_BANKS];
-  logic [  NUM_REQ-1:0] read_grant[NUM_BANKS];
-  logic [NUM_BANKS-1:0] read_any;
-  logic [  NUM_REQ-1:0] read_won;
-  logic [  NUM_REQ-1:0] read_need;
+  logic [     NUM_BANKS-1:0] read_open;
+  logic [NUM_CU*NUM_OPS-1:0] read_grant[NUM_BANKS];
+  logic [     NUM_BANKS-1:0] read_any;
 
   always_comb begin
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      read_open[k] = rst_ni && !reserved[k] && write_req[k] == '0;
-      for (int c = 0; c < NUM_CU; c++) begin
-        for (int o = 0; o < NUM_OPS; o++) begin
-          read_req[k][c*NUM_OPS+o] = read_open[k] && cu_need[c][o] && cu_bank[c][o] == bank_t'(k);
-        end
-      end
-    end
+    for (int k = 0; k < NUM_BANKS; k++) read_open[k] = rst_ni && !reserved[k] && write_req[k] == '0;
   end
 
-  for (genvar k = 0; k < NUM_BANKS; k++) begin : g_read_arb
-    sct_opc_arb #(
-        .N(NUM_REQ)
-    ) u_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (read_req[k]),
-        .advance_i(1'b1),
-        .grant_o  (read_grant[k])
-    );
-  end
-
-  // READ SHARING
-  // Every request for the row that a bank reads takes the same data, so operands that name one
-  // register (rs1 and rs2 of x*x, or one register in several units of a warp) cost one access.
-  logic [NUM_REQ-1:0] same_row  [  NUM_REQ];
-  logic [NUM_REQ-1:0] read_share[NUM_BANKS];
-
-  always_comb begin
-    for (int c = 0; c < NUM_CU; c++) begin
-      for (int o = 0; o < NUM_OPS; o++) begin
-        for (int d = 0; d < NUM_CU; d++) begin
-          for (int p = 0; p < NUM_OPS; p++) begin
-            same_row[c*NUM_OPS+o][d*NUM_OPS+p] = cu_row[c][o] == cu_row[d][p];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      for (int i = 0; i < NUM_REQ; i++) begin
-        read_share[k][i] = read_req[k][i] && ((read_grant[k] & same_row[i]) != '0);
-      end
-    end
-  end
-
-  always_comb begin
-    read_won = '0;
-    for (int k = 0; k < NUM_BANKS; k++) begin
-      read_won |= read_share[k];
-      read_any[k] = read_grant[k] != '0;
-    end
-    for (int c = 0; c < NUM_CU; c++) begin
-      cu_grant[c] = read_won[c*NUM_OPS+:NUM_OPS];
-      read_need[c*NUM_OPS+:NUM_OPS] = cu_need[c];
-    end
-  end
-
-  assign perf.bank_conflict = (read_need & ~read_won) != '0;
+  sct_opc_read u_read (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .open_i    (read_open),
+      .need_i    (cu_need),
+      .bank_i    (cu_bank),
+      .row_i     (cu_row),
+      .grant_o   (read_grant),
+      .cu_grant_o(cu_grant),
+      .read_o    (read_any),
+      .conflict_o(perf.bank_conflict)
+  );
 
   // REGISTER BANKS
   logic       bank_ce   [NUM_BANKS];
@@ -508,6 +461,21 @@ module sct_opc
   `SCT_OPC_PIPE_VIEW(STAGE_SFU, to_sfu)
   `undef SCT_OPC_PIPE_VIEW
 
+  // The matrix transfer is a single one of whole rows, shown like the LSU's with its low lanes.
+  assign pipe_head[STAGE_MMA].warp   = to_mma.warp;
+  assign pipe_head[STAGE_MMA].uop    = to_mma.uop;
+  assign pipe_head[STAGE_MMA].pc     = to_mma.pc;
+  assign pipe_head[STAGE_MMA].mask   = to_mma.mask;
+  assign pipe_head[STAGE_MMA].replay = to_mma.replay;
+  assign pipe_head[STAGE_MMA].seq    = '0;
+  assign pipe_head[STAGE_MMA].fcsr   = to_mma.fcsr;
+  assign pipe_valid[STAGE_MMA]       = to_mma.valid;
+  assign pipe_ready[STAGE_MMA]       = to_mma.ready;
+  assign pipe_beat[STAGE_MMA]        = 1'b1;
+  assign pipe_a[STAGE_MMA]           = to_mma.a[HALF_LANES-1:0];
+  assign pipe_b[STAGE_MMA]           = to_mma.b[HALF_LANES-1:0];
+  assign pipe_c[STAGE_MMA]           = to_mma.c[HALF_LANES-1:0];
+
   // The LSU transfer is a single beat, shown to the checker as a final beat with its low lanes.
   assign pipe_head[STAGE_LSU].warp   = to_lsu.warp;
   assign pipe_head[STAGE_LSU].uop    = to_lsu.uop;
@@ -563,6 +531,18 @@ module sct_opc
       .c_i   (stage_data[STAGE_SFU][2]),
       .free_o(stage_free[STAGE_SFU]),
       .pipe  (to_sfu)
+  );
+
+  sct_opc_stage_mma u_stage_mma (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .load_i(stage_load[STAGE_MMA]),
+      .head_i(stage_head[STAGE_MMA]),
+      .a_i   (stage_data[STAGE_MMA][0]),
+      .b_i   (stage_data[STAGE_MMA][1]),
+      .c_i   (stage_data[STAGE_MMA][2]),
+      .free_o(stage_free[STAGE_MMA]),
+      .pipe  (to_mma)
   );
 
   // LSU STAGING

@@ -46,6 +46,9 @@ module sct_opc_chk
     input half_data_t pipe_b[NUM_PIPES],
     input half_data_t pipe_c[NUM_PIPES],
     input logic [NUM_PIPES-1:0] stage_free,
+    input warp_data_t mma_a,
+    input warp_data_t mma_b,
+    input warp_data_t mma_c,
     input logic issue_valid,
     input lwarp_id_t issue_warp,
     input pipe_e issue_pipe,
@@ -131,7 +134,7 @@ module sct_opc_chk
 
     a_pipe_known :
     assert property (cu_valid[c] |-> cu_head[c].uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,
-                                                                  PIPE_LSU});
+                                                                  PIPE_LSU, PIPE_MMA});
 
     // Need and grant of the previous cycle
     logic [NUM_OPS-1:0] need_q;
@@ -350,6 +353,25 @@ module sct_opc_chk
     assert property (first_q |-> pipe_valid[q] && pipe_beat[q] && head == head_q);
   end
 
+  // MATRIX ROWS
+  // The matrix pipe reads whole rows in both of its beats, so every lane must hold until the
+  // transfer is taken.
+  localparam int unsigned STAGE_MMA = 32'(PIPE_MMA);
+
+  logic mma_held_q;
+  logic [3*$bits(warp_data_t)-1:0] mma_rows;
+  logic [3*$bits(warp_data_t)-1:0] mma_rows_q;
+
+  assign mma_rows = {mma_a, mma_b, mma_c};
+
+  always_ff @(posedge clk_i) begin
+    mma_held_q <= rst_ni && pipe_valid[STAGE_MMA] && !pipe_ready[STAGE_MMA];
+    mma_rows_q <= mma_rows;
+  end
+
+  a_mma_rows_held :
+  assert property (mma_held_q |-> mma_rows == mma_rows_q);
+
   // COVER POINTS
   logic [NUM_CU-1:0] three_in_written_bank;
 
@@ -402,6 +424,9 @@ bind sct_opc sct_opc_chk u_sct_opc_chk (
     .pipe_b      (pipe_b),
     .pipe_c      (pipe_c),
     .stage_free  (stage_free),
+    .mma_a       (to_mma.a),
+    .mma_b       (to_mma.b),
+    .mma_c       (to_mma.c),
     .issue_valid (issue.valid),
     .issue_warp  (issue.warp),
     .issue_pipe  (issue.uop.pipe),

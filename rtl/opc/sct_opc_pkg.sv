@@ -5,8 +5,8 @@ package sct_opc_pkg;
   import sct_pkg::*;
 
   localparam int unsigned NUM_OPS = 3;  // a, b, c
-  localparam int unsigned NUM_WB = 4;  // alu, fma, sfu, lsu
-  localparam int unsigned NUM_PIPES = 4;
+  localparam int unsigned NUM_WB = 5;  // alu, fma, sfu, lsu, mma
+  localparam int unsigned NUM_PIPES = 5;
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned REG_SLOTS = 64;  // fp bit and 5-bit number
 

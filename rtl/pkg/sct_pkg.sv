@@ -68,8 +68,8 @@ package sct_pkg;
     PIPE_FMA  = 3'd1,
     PIPE_SFU  = 3'd2,
     PIPE_LSU  = 3'd3,
-    PIPE_NONE = 3'd4,  // traps at issue, never enters a pipe
-    PIPE_MMA  = 3'd5
+    PIPE_MMA  = 3'd4,
+    PIPE_NONE = 3'd5   // traps at issue, never enters a pipe
   } pipe_e;
 
   typedef enum logic [5:0] {

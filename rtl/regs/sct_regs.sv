@@ -75,6 +75,8 @@ module sct_regs
     CNT_STALL_SB1,
     CNT_STALL_EMPTY0,
     CNT_STALL_EMPTY1,
+    CNT_MMA_BUSY0,
+    CNT_MMA_BUSY1,
     NUM_COUNTERS
   } counter_e;
 
@@ -154,6 +156,7 @@ module sct_regs
   logic [1:0] fma_busy;
   logic [1:0] alu_busy;
   logic [1:0] sfu_busy;
+  logic [1:0] mma_busy;
   logic [1:0] bank_conflict;
 
   for (genvar p = 0; p < 2; p++) begin : g_part_events
@@ -164,6 +167,7 @@ module sct_regs
       assign fma_busy[p] = perf_part[p].fma_busy;
       assign alu_busy[p] = perf_part[p].alu_busy;
       assign sfu_busy[p] = perf_part[p].sfu_busy;
+      assign mma_busy[p] = perf_part[p].mma_busy;
       assign bank_conflict[p] = perf_part[p].bank_conflict;
     end else begin : g_absent
       assign issued[p] = 1'b0;
@@ -172,6 +176,7 @@ module sct_regs
       assign fma_busy[p] = 1'b0;
       assign alu_busy[p] = 1'b0;
       assign sfu_busy[p] = 1'b0;
+      assign mma_busy[p] = 1'b0;
       assign bank_conflict[p] = 1'b0;
     end
   end
@@ -183,6 +188,7 @@ module sct_regs
     event_strobe[CNT_FMA_BUSY0+:2] = fma_busy;
     event_strobe[CNT_ALU_BUSY0+:2] = alu_busy;
     event_strobe[CNT_SFU_BUSY0+:2] = sfu_busy;
+    event_strobe[CNT_MMA_BUSY0+:2] = mma_busy;
     event_strobe[CNT_BANK_CONFLICT0+:2] = bank_conflict;
     event_strobe[CNT_REPLAY_MSHR+:WAIT_PORT-WAIT_MSHR+1] = perf_mem.replay[WAIT_PORT:WAIT_MSHR];
     event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];

@@ -10,7 +10,7 @@ import sys
 import tempfile
 
 # Encodings of sct_pkg
-PIPE = {"ALU": 0, "FMA": 1, "SFU": 2, "LSU": 3, "NONE": 4}
+PIPE = {"ALU": 0, "FMA": 1, "SFU": 2, "LSU": 3, "MMA": 4, "NONE": 5}
 ALU = {n: i for i, n in enumerate(
     "ADD SUB SLL SLT SLTU XOR SRL SRA OR AND LUI AUIPC MUL MULH MULHSU MULHU DIV DIVU REM REMU "
     "BEQ BNE BLT BGE BLTU BGEU JAL JALR ID VOTE_ALL VOTE_ANY VOTE_UNI BALLOT SHFL_IDX SHFL_UP "
@@ -267,6 +267,23 @@ def cases():
             if not any(f == funct5 for f, _ in valid):
                 for f3 in (0, 7):
                     add(packed(funct5, fmt, f3, "f1", "f2", "f3"), trap("ILLEGAL_INSN"))
+    # Matrix multiply-accumulate: bit 26 set, bit 27 the half of A, bit 25 the format
+    for fmt in (0, 1):
+        for half in (0, 1):
+            for f3 in range(8):
+                expect = uop(L, pipe=PIPE["MMA"], rd=reg("f5"), rs1=reg("f6"), rs2=reg("f7"),
+                             rs3=reg("f5"), rm=f3, imm=fmt | (half << 1))
+                add(packed(half, fmt, f3, "f5", "f6", "f7", bit26=1),
+                    trap("ILLEGAL_INSN") if f3 in (5, 6) else expect)
+    # Register range of the matrix forms, R = 16
+    add(packed(0, 0, 7, "f7", "f6", "f5", bit26=1),
+        uop(8, pipe=PIPE["MMA"], rd=reg("f7"), rs1=reg("f6"), rs2=reg("f5"), rs3=reg("f7"), rm=7), 8)
+    add(packed(1, 1, 0, "f8", "f1", "f2", bit26=1), trap("ILLEGAL_REG"), 8)  # rd read as a source
+    add(packed(0, 1, 0, "f1", "f9", "f2", bit26=1), trap("ILLEGAL_REG"), 8)
+    add(packed(1, 0, 0, "f1", "f2", "f31", bit26=1), trap("ILLEGAL_REG"), 8)
+    add(packed(0, 0, 6, "f9", "f1", "f2", bit26=1), trap("ILLEGAL_INSN"), 8)  # illegal encoding wins
+    add(packed(2, 0, 0, "f1", "f1", "f9", bit26=1), trap("ILLEGAL_INSN"), 8)
+
     # Register range of the packed forms, R = 16
     add(packed(24, 0, 0, "f8", "f1", "f2"), trap("ILLEGAL_REG"), 8)  # rd read as a source
     add(packed(27, 1, 7, "f7", "f1", "f2"),

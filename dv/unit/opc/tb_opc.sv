@@ -6,7 +6,9 @@ module tb_opc;
 
   localparam int unsigned NW = WARPS_PER_PARTITION;
   localparam int unsigned SLOTS = 64;
-  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORTS = 5;
+  localparam int unsigned BEAT_PORTS = 3;  // alu, fma and sfu send two beats
+  localparam int unsigned PORT_MMA = 4;
   localparam int unsigned RANDOM_CYCLES = 20000;
   localparam int unsigned COLLECT_LIMIT = 400;
   localparam int unsigned STALL_CYCLES = 1500;
@@ -16,6 +18,7 @@ module tb_opc;
   localparam int unsigned PRESS_BANK = 1;
   localparam int unsigned SFU_UNITS = 2;  // the scheduler's caps on units per pipe
   localparam int unsigned LSU_UNITS = 3;
+  localparam int unsigned MMA_UNITS = 3;
   localparam int unsigned MOVE_TURN = NUM_CU - 1;  // moves of other units into one staging register
   localparam int unsigned READ_TURN = NUM_CU * 3 - 1;  // reads of other rows of one bank
 
@@ -30,8 +33,9 @@ module tb_opc;
   // DUT
   sct_warp_ctl_if warp_ctl ();
   sct_issue_if issue ();
-  sct_pipe_if pipe_port[PORTS-1] ();
+  sct_pipe_if pipe_port[BEAT_PORTS] ();
   sct_lsu_in_if lsu_port ();
+  sct_mma_if mma_port ();
   sct_wb_if wb_port[PORTS] ();
   sct_retire_if retire ();
   sct_perf_part_if perf ();
@@ -47,10 +51,12 @@ module tb_opc;
       .to_fma  (pipe_port[1]),
       .to_sfu  (pipe_port[2]),
       .to_lsu  (lsu_port),
+      .to_mma  (mma_port),
       .wb_alu  (wb_port[0]),
       .wb_fma  (wb_port[1]),
       .wb_sfu  (wb_port[2]),
       .wb_lsu  (wb_port[3]),
+      .wb_mma  (wb_port[4]),
       .retire  (retire),
       .perf    (perf)
   );
@@ -99,8 +105,23 @@ module tb_opc;
   assign p_c[3]         = '0;
   assign lsu_port.ready = p_ready[3];
 
+  // The matrix port carries whole rows of a, b and c in one transfer.
+  assign p_valid[4]     = mma_port.valid;
+  assign p_beat[4]      = 1'b0;
+  assign p_warp[4]      = mma_port.warp;
+  assign p_uop[4]       = mma_port.uop;
+  assign p_pc[4]        = mma_port.pc;
+  assign p_mask[4]      = mma_port.mask;
+  assign p_replay[4]    = mma_port.replay;
+  assign p_fcsr[4]      = mma_port.fcsr;
+  assign p_route[4]     = '0;
+  assign p_a[4]         = mma_port.a[HALF_LANES-1:0];
+  assign p_b[4]         = mma_port.b[HALF_LANES-1:0];
+  assign p_c[4]         = mma_port.c[HALF_LANES-1:0];
+  assign mma_port.ready = p_ready[4];
+
   for (genvar q = 0; q < PORTS; q++) begin : g_port
-    if (q < PORTS - 1) begin : g_beats
+    if (q < BEAT_PORTS) begin : g_beats
       assign p_valid[q]         = pipe_port[q].valid;
       assign p_beat[q]          = pipe_port[q].beat;
       assign p_warp[q]          = pipe_port[q].warp;
@@ -241,6 +262,7 @@ module tb_opc;
   // STATISTICS
   int         errors;
   int         operand_checks;
+  int         mma_taken;  // matrix instructions checked on whole rows
   int         writes_done;
   int         partial_writes;
   int         zero_reads;
@@ -354,7 +376,7 @@ module tb_opc;
     in.warp = lwarp_id_t'(l);
     in.uop = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     kind = $urandom_range(99);
-    in.pipe = kind < 35 ? 0 : kind < 70 ? 1 : kind < 80 ? 2 : 3;
+    in.pipe = kind < 35 ? 0 : kind < 65 ? 1 : kind < 75 ? 2 : kind < 90 ? 3 : 4;
     in.uop.pipe = pipe_e'(in.pipe);
     in.uop.trap = CAUSE_NONE;
     in.uop.rs1 = random_reg(l);
@@ -362,7 +384,7 @@ module tb_opc;
     in.uop.rs3 = random_reg(l);
     in.uop.rs1_re = $urandom_range(99) < 85;
     in.uop.rs2_re = $urandom_range(99) < 70;
-    in.uop.rs3_re = in.pipe == 1 && $urandom_range(99) < 60;
+    in.uop.rs3_re = (in.pipe == 1 || in.pipe == PORT_MMA) && $urandom_range(99) < 60;
     if (in.uop.rs1_re && src_blocked(l, in.uop.rs1)) in.uop.rs1_re = 1'b0;
     if (in.uop.rs2_re && src_blocked(l, in.uop.rs2)) in.uop.rs2_re = 1'b0;
     if (in.uop.rs3_re && src_blocked(l, in.uop.rs3)) in.uop.rs3_re = 1'b0;
@@ -419,7 +441,7 @@ module tb_opc;
     in.uop.rs3 = r3;
     in.uop.rs1_re = 1'b1;
     in.uop.rs2_re = 1'b1;
-    in.uop.rs3_re = pipe == 1;
+    in.uop.rs3_re = pipe == 1 || pipe == PORT_MMA;
     in.mask = launch[l];
     in.whole = 1'b1;
     in.chunks = 1;
@@ -496,7 +518,7 @@ module tb_opc;
       in.uop.rs3 = picks[2];
       in.uop.rs1_re = 1'b1;
       in.uop.rs2_re = 1'b1;
-      in.uop.rs3_re = pipe == 1;
+      in.uop.rs3_re = pipe == 1 || pipe == PORT_MMA;
     end
     in.mask = launch[PRESS_WARP];
     in.replay = 1'($urandom_range(1));
@@ -673,7 +695,7 @@ module tb_opc;
 
   // The staging register takes a unit when it is empty or sends its last beat.
   function automatic bit stage_free(int q);
-    return !p_valid[q] || (p_ready[q] && (q == 3 || p_beat[q]));
+    return !p_valid[q] || (p_ready[q] && (q >= BEAT_PORTS || p_beat[q]));
   endfunction
 
   task automatic check_operand(string name, int id, int q, warp_data_t got, warp_data_t want);
@@ -875,7 +897,8 @@ module tb_opc;
             l = int'(in.warp);
             exp_a[id] = snapshot(l, in.uop.rs1, in.uop.rs1_re);
             exp_b[id] = snapshot(l, in.uop.rs2, in.uop.rs2_re);
-            exp_c[id] = in.pipe == 1 ? snapshot(l, in.uop.rs3, in.uop.rs3_re) : '0;
+            exp_c[id] = (in.pipe == 1 || in.pipe == PORT_MMA) ?
+                snapshot(l, in.uop.rs3, in.uop.rs3_re) : '0;
             if (in.uop.rs1_re) readers[l][slot_of(in.uop.rs1)]--;
             if (in.uop.rs2_re) readers[l][slot_of(in.uop.rs2)]--;
             if (in.uop.rs3_re) readers[l][slot_of(in.uop.rs3)]--;
@@ -943,7 +966,7 @@ module tb_opc;
         if (p_valid[q] && p_ready[q]) begin
           int id;
           id = int'(p_pc[q] >> 2);
-          if (press_on && q == press_pipe && (q == 3 || p_beat[q])) press_moves++;
+          if (press_on && q == press_pipe && (q >= BEAT_PORTS || p_beat[q])) press_moves++;
           if (p_beat[q] != rx_half[q])
             fail($sformatf("pipe %0d beat %0b out of order", q, p_beat[q]));
           if (!insts.exists(id)) begin
@@ -975,6 +998,16 @@ module tb_opc;
               check_operand("a", id, q, lsu_port.a, exp_a[id]);
               check_operand("b", id, q, lsu_port.b, exp_b[id]);
               if (exp_a[id] == '0 && insts[id].uop.rs1_re) zero_reads++;
+              wbq[q].push_back(id);
+              wb_due[id] = cycle + $urandom_range(4);
+            end
+          end else if (q == PORT_MMA) begin
+            if (insts.exists(id) && exp_a.exists(id)) begin
+              check_operand("a", id, q, mma_port.a, exp_a[id]);
+              check_operand("b", id, q, mma_port.b, exp_b[id]);
+              check_operand("c", id, q, mma_port.c, exp_c[id]);
+              if (exp_a[id] == '0 && insts[id].uop.rs1_re) zero_reads++;
+              mma_taken++;
               wbq[q].push_back(id);
               wb_due[id] = cycle + $urandom_range(4);
             end
@@ -1065,7 +1098,7 @@ module tb_opc;
   task automatic press(int q, bit reads);
     int eligible;
     int waited;
-    eligible = q == 2 ? SFU_UNITS : q == 3 ? LSU_UNITS : NUM_CU;
+    eligible = q == 2 ? SFU_UNITS : q == 3 ? LSU_UNITS : q == PORT_MMA ? MMA_UNITS : NUM_CU;
     drain();
     for (int p = 0; p < PORTS; p++) ready_pct[p] = 100;
     ready_pct[q] = 0;
@@ -1410,11 +1443,12 @@ module tb_opc;
     $display("units read from three banks in one cycle %0d", three_bank_reads);
     $display("memory instructions into the LSU %0d, cycles behind an older one %0d", lsu_in_order,
              mem_waits);
+    $display("matrix instructions checked on whole rows %0d", mma_taken);
     if (most_moves_passed != MOVE_TURN)
       fail($sformatf("no unit waited out a full turn of %0d moves", MOVE_TURN));
     if (operand_checks < 1000 || partial_writes < 100 || conflicts < 100 || retired < 1000 ||
         same_cycle_reuse == 0 || read_after_retire == 0 || three_bank_reads == 0 ||
-        lsu_in_order == 0 || mem_waits == 0)
+        lsu_in_order == 0 || mem_waits == 0 || mma_taken < 100)
       fail("traffic too thin to trust the result");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);

@@ -5,7 +5,7 @@ module tb_sched;
   import sct_pkg::*;
 
   localparam int unsigned WARPS = WARPS_PER_PARTITION;
-  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORTS = 5;
   localparam int unsigned REGS = 64;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned STARVE_LIMIT = 32;
