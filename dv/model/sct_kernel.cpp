@@ -148,6 +148,7 @@ bool load_kernel(const std::string& path, KernelImage& image, std::string& error
       case CFG_PERF_COPY:
       case CFG_PERF_ALU:
       case CFG_PERF_SMEM:
+      case CFG_PERF_MMA:
         image.perf.push_back(r);
         break;
       case CFG_EXPECT_REPLAY: image.expect_replays.push_back(r); break;

@@ -30,6 +30,7 @@ enum CfgType : uint32_t {
   CFG_EXPECT_REPLAY = 17,
   CFG_EXPECT_APB = 18,
   CFG_PERF_SMEM = 19,
+  CFG_PERF_MMA = 20,
 };
 
 struct CfgRecord {

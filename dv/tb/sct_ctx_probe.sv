@@ -16,6 +16,7 @@ module sct_ctx_probe
     // TRAP REPORTS
     sct_trap_if.dispatch trap_sched[NUM_PARTITIONS],
     sct_trap_if.dispatch trap_alu  [NUM_PARTITIONS],
+    sct_trap_if.dispatch trap_mma  [NUM_PARTITIONS],
     sct_trap_if.dispatch trap_lsu
 );
 
@@ -54,6 +55,7 @@ module sct_ctx_probe
   localparam int UnitSched = 0;
   localparam int UnitAlu = 1;
   localparam int UnitLsu = 2;
+  localparam int UnitMma = 3;
 
   logic      [NUM_WARPS-1:0] abort_q;
   warp_ctx_t                 ctx_q   [NUM_WARPS];
@@ -88,6 +90,10 @@ module sct_ctx_probe
       if (rst_ni && trap_alu[p].valid) begin
         sct_dpi_trap(UnitAlu, p, int'(trap_alu[p].warp), int'(trap_alu[p].mask),
                      int'(trap_alu[p].pc), int'(trap_alu[p].cause));
+      end
+      if (rst_ni && trap_mma[p].valid) begin
+        sct_dpi_trap(UnitMma, p, int'(trap_mma[p].warp), int'(trap_mma[p].mask),
+                     int'(trap_mma[p].pc), int'(trap_mma[p].cause));
       end
     end
   end

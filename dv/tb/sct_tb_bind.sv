@@ -46,7 +46,16 @@ bind sct_opc sct_trace_probe #(
     .wb_lsu_whole (wb_lsu.whole),
     .wb_lsu_data  (wb_lsu.data),
     .wb_lsu_last  (wb_lsu.last),
-    .wb_lsu_fflags(wb_lsu.fflags)
+    .wb_lsu_fflags(wb_lsu.fflags),
+    .wb_mma_fire  (wb_mma.valid & wb_mma.ready),
+    .wb_mma_warp  (wb_mma.warp),
+    .wb_mma_rd    (wb_mma.rd),
+    .wb_mma_rd_we (wb_mma.rd_we),
+    .wb_mma_mask  (wb_mma.mask),
+    .wb_mma_whole (wb_mma.whole),
+    .wb_mma_data  (wb_mma.data),
+    .wb_mma_last  (wb_mma.last),
+    .wb_mma_fflags(wb_mma.fflags)
 );
 
 bind sct_dispatch sct_ctx_probe u_ctx_probe (
@@ -61,6 +70,7 @@ bind sct_dispatch sct_ctx_probe u_ctx_probe (
     .ctx_table (ctx.ctx),
     .trap_sched(trap_sched),
     .trap_alu  (trap_alu),
+    .trap_mma  (trap_mma),
     .trap_lsu  (trap_lsu)
 );
 

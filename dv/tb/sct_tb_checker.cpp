@@ -11,6 +11,7 @@ namespace {
 constexpr int kUnitSched = 0;
 constexpr int kUnitAlu = 1;
 constexpr int kUnitLsu = 2;
+constexpr int kUnitMma = 3;
 
 // WRITEBACK PORTS
 constexpr int kPortAlu = 0;
@@ -280,7 +281,9 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
     for (int lane = 0; lane < kWarpSize; lane++)
       if ((rec.atomic_mask >> lane) & 1) atomic_expect_[rec.atomic[lane].id].push_back(AtomicLane{serial, lane, rec.atomic[lane]});
   }
-  if (rec.writes_rd) {
+  // A matrix instruction of a partial warp retires with rd_we clear, as one without a result.
+  bool result = rec.writes_rd && !(rec.insn.op == Op::MMA && rec.value_mask == 0);
+  if (result) {
     uint32_t key = pending_key(slot, rec.rd_fp, rec.rd);
     if (pending_.count(key) != 0)
       report_.fail(cycle, "two instructions in flight write the same register: " + where);
@@ -589,8 +592,8 @@ bool Checker::past_misaligned_jump(const Warp& w) const {
 
 void Checker::trap(uint64_t cycle, int unit, int part, int slot, uint32_t mask, uint32_t pc, uint32_t cause) {
   events++;
-  static const char* const kUnits[] = {"scheduler", "ALU", "LSU"};
-  if (unit < kUnitSched || unit > kUnitLsu) {
+  static const char* const kUnits[] = {"scheduler", "ALU", "LSU", "matrix pipe"};
+  if (unit < kUnitSched || unit > kUnitMma) {
     report_.fail(cycle, "trap report of unknown unit " + std::to_string(unit));
     return;
   }
@@ -601,7 +604,7 @@ void Checker::trap(uint64_t cycle, int unit, int part, int slot, uint32_t mask, 
     report_.fail(cycle, where + ": no such slot");
     return;
   }
-  if ((unit == kUnitSched || unit == kUnitAlu) && slot % partitions_ != part)
+  if ((unit == kUnitSched || unit == kUnitAlu || unit == kUnitMma) && slot % partitions_ != part)
     report_.fail(cycle, where + ": the slot is not in partition " + std::to_string(part));
   SlotState& s = slots_[static_cast<size_t>(slot)];
   int warp = bind(cycle, slot);

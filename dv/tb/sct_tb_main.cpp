@@ -44,11 +44,13 @@ constexpr uint32_t kRegAxiWrBeats = 0x154;
 constexpr uint32_t kRegAtomics = 0x158;
 constexpr uint32_t kRegSmemRounds = 0x160;
 constexpr uint32_t kRegSmemBusy = 0x164;
+constexpr uint32_t kRegMmaBusy0 = 0x180;
 constexpr uint32_t kCtrlReset = 0x00400001;
 constexpr uint32_t kCtrlClear = 0x8;
 
 constexpr int kPipeAlu = 0;
 constexpr int kPipeFma = 1;
+constexpr int kPipeMma = 4;
 
 BuildConfig build_config() {
   BuildConfig build;
@@ -369,6 +371,8 @@ void Testbench::queue_final_register_checks() {
           [this, p, present]() { return present ? 2 * checker_->pipe_issues[p][kPipeFma] : 0; });
     exact(kRegAluBusy0 + 4u * static_cast<uint32_t>(p), p ? "ALU_BUSY1" : "ALU_BUSY0",
           [this, p, present]() { return present ? 2 * checker_->pipe_issues[p][kPipeAlu] : 0; });
+    exact(kRegMmaBusy0 + 4u * static_cast<uint32_t>(p), p ? "MMA_BUSY1" : "MMA_BUSY0",
+          [this, p, present]() { return present ? 2 * checker_->pipe_issues[p][kPipeMma] : 0; });
   }
   bool alu_from_model = false;
   for (const CfgRecord& r : image_.perf) alu_from_model = alu_from_model || r.type == CFG_PERF_ALU;
@@ -820,7 +824,7 @@ void Testbench::perf_issue(int slot, uint32_t pc) {
       perf_smem(r, slot, pc);
       continue;
     }
-    if (r.type != CFG_PERF_FMA) continue;
+    if (r.type != CFG_PERF_FMA && r.type != CFG_PERF_MMA) continue;
     if (pc == r.arg[0] && !perf_started_slot_[static_cast<size_t>(slot)]) {
       perf_started_slot_[static_cast<size_t>(slot)] = true;
       perf_started_++;
@@ -839,16 +843,27 @@ void Testbench::perf_issue(int slot, uint32_t pc) {
     if (pc == r.arg[1] && perf_window_open_ && !perf_window_done_) {
       perf_window_done_ = true;
       uint32_t permille = r.arg[2];
+      bool mma = r.type == CFG_PERF_MMA;
+      uint32_t busy_reg = mma ? kRegMmaBusy0 : kRegFmaBusy0;
+      std::string pipe = mma ? "MMA" : "FMA";
       auto busy = std::make_shared<std::vector<uint32_t>>();
       for (int p = 0; p < kPartitions; p++)
-        apb(false, kRegFmaBusy0 + 4u * static_cast<uint32_t>(p), 0, [busy](uint32_t value, bool) { busy->push_back(value); });
-      apb(false, kRegCycles, 0, [this, busy, permille](uint32_t cycles, bool) {
+        apb(false, busy_reg + 4u * static_cast<uint32_t>(p), 0, [busy](uint32_t value, bool) { busy->push_back(value); });
+      apb(false, kRegCycles, 0, [this, busy, permille, pipe](uint32_t cycles, bool) {
         for (size_t p = 0; p < busy->size(); p++) {
           double ratio = cycles == 0 ? 0.0 : static_cast<double>((*busy)[p]) / cycles;
-          std::printf("perf: FMA pipe of partition %zu busy %u of %u cycles = %.1f%% (target %.1f%%)\n", p, (*busy)[p],
-                      cycles, 100.0 * ratio, permille / 10.0);
+          std::printf("perf: %s pipe of partition %zu busy %u of %u cycles = %.1f%% (target %.1f%%)\n", pipe.c_str(), p,
+                      (*busy)[p], cycles, 100.0 * ratio, permille / 10.0);
           if (ratio * 1000.0 < permille)
-            report_.fail(cycle_, "FMA busy " + std::to_string(100.0 * ratio) + "% is below the target");
+            report_.fail(cycle_, pipe + " busy " + std::to_string(100.0 * ratio) + "% is below the target");
+        }
+        // Every matrix instruction holds its pipe for two cycles and does 256 multiply-adds.
+        if (pipe == "MMA") {
+          uint64_t busy_total = 0;
+          for (uint32_t b : *busy) busy_total += b;
+          double rate = cycles == 0 ? 0.0 : 128.0 * static_cast<double>(busy_total) / cycles;
+          std::printf("perf: matrix pipes give %.1f multiply-adds per cycle (%.1f per partition at full rate)\n", rate,
+                      128.0);
         }
       });
     }
@@ -991,7 +1006,8 @@ void Testbench::final_checks() {
       std::printf("perf: AXI read data %.2f bytes per cycle over %llu cycles = %.1f%% of 32 (target %.1f%%)\n", rate,
                   static_cast<unsigned long long>(span), 100.0 * rate / 32.0, r.arg[0] / 10.0);
       if (rate / 32.0 * 1000.0 < r.arg[0]) report_.fail(cycle_, "copy bandwidth below the target");
-    } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_ALU || r.type == CFG_PERF_SMEM) && !perf_window_done_) {
+    } else if ((r.type == CFG_PERF_FMA || r.type == CFG_PERF_MMA || r.type == CFG_PERF_ALU || r.type == CFG_PERF_SMEM) &&
+               !perf_window_done_) {
       report_.fail(cycle_, "the measurement window never opened and closed");
     }
   }

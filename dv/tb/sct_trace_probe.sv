@@ -59,7 +59,17 @@ module sct_trace_probe
     input logic             wb_lsu_whole,
     input warp_data_t       wb_lsu_data,
     input logic             wb_lsu_last,
-    input logic       [4:0] wb_lsu_fflags
+    input logic       [4:0] wb_lsu_fflags,
+
+    input logic             wb_mma_fire,
+    input lwarp_id_t        wb_mma_warp,
+    input reg_t             wb_mma_rd,
+    input logic             wb_mma_rd_we,
+    input lane_mask_t       wb_mma_mask,
+    input logic             wb_mma_whole,
+    input warp_data_t       wb_mma_data,
+    input logic             wb_mma_last,
+    input logic       [4:0] wb_mma_fflags
 );
 
   import "DPI-C" function void sct_dpi_issue(
@@ -88,7 +98,7 @@ module sct_trace_probe
     input bit [1023:0] data
   );
 
-  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORTS = 5;
 
   logic       [PORTS-1:0] fire;
   lwarp_id_t              warp  [PORTS];
@@ -101,15 +111,15 @@ module sct_trace_probe
   logic       [      4:0] fflags[PORTS];
 
   // PORT ORDER ALU, FMA, SFU, LSU
-  assign fire = {wb_lsu_fire, wb_sfu_fire, wb_fma_fire, wb_alu_fire};
-  assign warp = '{wb_alu_warp, wb_fma_warp, wb_sfu_warp, wb_lsu_warp};
-  assign rd = '{wb_alu_rd, wb_fma_rd, wb_sfu_rd, wb_lsu_rd};
-  assign rd_we = {wb_lsu_rd_we, wb_sfu_rd_we, wb_fma_rd_we, wb_alu_rd_we};
-  assign mask = '{wb_alu_mask, wb_fma_mask, wb_sfu_mask, wb_lsu_mask};
-  assign whole = {wb_lsu_whole, wb_sfu_whole, wb_fma_whole, wb_alu_whole};
-  assign data = '{wb_alu_data, wb_fma_data, wb_sfu_data, wb_lsu_data};
-  assign last = {wb_lsu_last, wb_sfu_last, wb_fma_last, wb_alu_last};
-  assign fflags = '{wb_alu_fflags, wb_fma_fflags, wb_sfu_fflags, wb_lsu_fflags};
+  assign fire = {wb_mma_fire, wb_lsu_fire, wb_sfu_fire, wb_fma_fire, wb_alu_fire};
+  assign warp = '{wb_alu_warp, wb_fma_warp, wb_sfu_warp, wb_lsu_warp, wb_mma_warp};
+  assign rd = '{wb_alu_rd, wb_fma_rd, wb_sfu_rd, wb_lsu_rd, wb_mma_rd};
+  assign rd_we = {wb_mma_rd_we, wb_lsu_rd_we, wb_sfu_rd_we, wb_fma_rd_we, wb_alu_rd_we};
+  assign mask = '{wb_alu_mask, wb_fma_mask, wb_sfu_mask, wb_lsu_mask, wb_mma_mask};
+  assign whole = {wb_mma_whole, wb_lsu_whole, wb_sfu_whole, wb_fma_whole, wb_alu_whole};
+  assign data = '{wb_alu_data, wb_fma_data, wb_sfu_data, wb_lsu_data, wb_mma_data};
+  assign last = {wb_mma_last, wb_lsu_last, wb_sfu_last, wb_fma_last, wb_alu_last};
+  assign fflags = '{wb_alu_fflags, wb_fma_fflags, wb_sfu_fflags, wb_lsu_fflags, wb_mma_fflags};
 
   // Writebacks are reported before issues of the same edge.
   always_ff @(posedge clk_i) begin

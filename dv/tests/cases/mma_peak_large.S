@@ -1,0 +1,2 @@
+#define MMA_THREADS 1024
+#include "mma_peak.S"
