@@ -288,12 +288,27 @@ The worked examples of the specification are checked against the model in each r
    * - Worked examples, signaling NaNs in rows that only the upper half reads, random tiles in
        both halves, every static mode and two dynamic ones, one product per output, and
        accumulation through the destination across both formats, with fflags read back
-     - ``mma_ops`` (reference model only until the pipe is connected in the core)
+     - ``mma_ops``
    * - A diverged group, a warp with an exited thread, the short second warp of a CTA of 48
        threads, a group split inside a convergence barrier, each register field out of range,
        bits 31:28 other than 0000 with bit 26 set, rm 101 and 110, frm 5 and 7 in the dynamic
        mode, an illegal encoding with a register out of range, and the legal edges
-     - ``mma_illegal`` (reference model only until the pipe is connected in the core)
+     - ``mma_illegal``
+   * - Dependency-free matrix instructions from every resident warp, FP16 and BF16 and both
+       halves in turn: MMA_BUSY of each partition at least 95% of the window, and MMA_BUSY equal
+       to two cycles per matrix instruction issued over the run
+     - ``mma_peak``, ``mma_peak_large``
+   * - GEMM on FP16 and BF16 tiles copied from global memory into shared memory by four warps a
+       CTA, accumulated over eight tiles of K, results against the reference model and
+       multiply-adds per cycle reported
+     - ``mma_gemm``, ``mma_gemm_large``
+   * - The matrix encodings (both formats and halves, every rm), their range checks with rd
+       counted as a source, and the illegal encodings around them
+     - decode unit testbench
+   * - Matrix instructions in the collector's random traffic and pressure runs: whole rows of
+       a, b and c checked against the register model in one transfer, staging held until taken
+     - collector unit testbench, collector checker, ``make formal`` (the staging register holds
+       its head and rows while it is not taken)
 
 The testbench declares a cover point for each format, rounding mode and the dynamic mode, a
 truncation that drops a bit, cancellation to zero, overflow, a subnormal output, UF, quiet and

@@ -11,6 +11,7 @@ module tb_sched;
   localparam int unsigned STARVE_LIMIT = 32;
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
+  localparam int unsigned MMA_CU_CAP = 3;
   localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
   localparam int unsigned INFLIGHT_MAX = 127;
   localparam int unsigned PROG_MAX = 512;
@@ -201,9 +202,15 @@ module tb_sched;
   function automatic uop_t random_uop();
     int unsigned pick = rnd(100);
     uop_t u;
-    if (pick < 24) begin
+    if (pick < 18) begin
       u = with_regs(base_uop(PIPE_ALU, ALU_ADD), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, rand_reg(),
                     chance(60));
+    end else if (pick < 24) begin
+      u = with_regs(base_uop(PIPE_MMA, 0), r_fp(rnd(4)), 1'b1, r_fp(rnd(4)), 1'b1, r_fp(rnd(4)),
+                    1'b1);
+      u.rs3 = u.rd;
+      u.rs3_re = 1'b1;
+      u.rm = chance(20) ? 3'b111 : 3'(rnd(5));
     end else if (pick < 30) begin
       logic [5:0] func = 6'(ALU_DIV + rnd(4));
       u = with_regs(base_uop(PIPE_ALU, func), r_int(rnd(7)), 1'b1, rand_reg(), 1'b1, rand_reg(),
@@ -370,9 +377,9 @@ module tb_sched;
   // MODEL: DECISION
   function automatic bit head_traps(input int w, input uop_t u);
     bit frm_bad = (m_fcsr[w][7:5] > 3'd4) && (u.rm == 3'b111) &&
-        ((u.pipe == PIPE_FMA) || ((u.pipe == PIPE_SFU) &&
+        ((u.pipe == PIPE_FMA) || (u.pipe == PIPE_MMA) || ((u.pipe == PIPE_SFU) &&
                                   ((u.func == 6'(SFU_FDIV)) || (u.func == 6'(SFU_FSQRT)))));
-    return (u.trap != CAUSE_NONE) || frm_bad || (u.pipe > PIPE_LSU);
+    return (u.trap != CAUSE_NONE) || frm_bad || (u.pipe > PIPE_MMA);
   endfunction
 
   function automatic int cus_of(input pipe_e pipe);
@@ -390,6 +397,7 @@ module tb_sched;
     if (free_cu() < 0) return 0;
     if (pipe == PIPE_SFU && cus_of(PIPE_SFU) >= SFU_CU_CAP) return 0;
     if (pipe == PIPE_LSU && cus_of(PIPE_LSU) >= LSU_CU_CAP) return 0;
+    if (pipe == PIPE_MMA && cus_of(PIPE_MMA) >= MMA_CU_CAP) return 0;
     return 1;
   endfunction
 
@@ -783,7 +791,7 @@ module tb_sched;
         e_ret_time[i]  = cycle + longint'(latency);
         e_ret_warp[i]  = w;
         e_ret_uop[i]   = u;
-        e_ret_flags[i] = (u.pipe == PIPE_FMA || u.pipe == PIPE_SFU) ? 5'(rnd(32)) : 5'd0;
+        e_ret_flags[i] = (u.pipe inside {PIPE_FMA, PIPE_SFU, PIPE_MMA}) ? 5'(rnd(32)) : 5'd0;
         e_ret_fcsr[i]  = (knob_csr_fcsr >= 0) ? 8'(knob_csr_fcsr) : {3'(rnd(5)), 5'(rnd(32))};
         return;
       end
@@ -1114,7 +1122,7 @@ module tb_sched;
     knob_stale_pct = 30;
     knob_wake_pct = 15;
     knob_bubble_pct = 10;
-    knob_retire_width = 4;
+    knob_retire_width = 5;
     knob_div_cycles_min = 0;
     knob_div_cycles_max = 40;
     knob_auto_wake = 1;
