@@ -351,10 +351,11 @@ The collector feeds the pipe like the others, with three changes:
 - a fifth pipe on the collector's crossbar, selected by ``PIPE_MMA``;
 - a fifth writeback source per partition, which sends one whole row like the FMA pipe.
 
-The scheduler lets at most three collector units hold matrix instructions at once, as for the
-LSU. The pipe takes an instruction every other cycle like the FMA pipe, but a held writeback
-stops it, and the fourth unit keeps the other pipes going meanwhile. The dynamic rounding mode
-is checked at issue as for the FMA pipe. Matrix writebacks use the collector's fifth writeback
+The scheduler gives the matrix pipe no cap on collector units, as for the FMA pipe. It takes an
+instruction every other cycle like the FMA pipe and never waits on memory. Its only stall is the
+bank turn of its own writeback, so it is not a slow pipe that could hold units away from the
+FMA. A cap of three units lowers the busy share of ``mma_peak`` by about two points. The dynamic
+rounding mode is checked at issue as for the FMA pipe. Matrix writebacks use the collector's fifth writeback
 port and the fifth slot of ``sct_retire_if``, and the pipe's trap report is a further trap
 source of dispatch in its partition, like the ALU's.
 

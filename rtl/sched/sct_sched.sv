@@ -28,7 +28,6 @@ module sct_sched
   localparam int unsigned DEC_W = 3;  // up to five retirements a cycle
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
-  localparam int unsigned MMA_CU_CAP = 3;
   localparam int unsigned CU_COUNT_W = $clog2(NUM_CU + 1);
   localparam int unsigned DIV_CREDITS = 2;  // entries of the ALU's divide queue
   localparam int unsigned DIV_COUNT_W = $clog2(DIV_CREDITS + 1);
@@ -87,7 +86,6 @@ module sct_sched
   logic [NUM_CU-1:0] cu_busy_q;
   logic [NUM_CU-1:0] cu_sfu_q;
   logic [NUM_CU-1:0] cu_lsu_q;
-  logic [NUM_CU-1:0] cu_mma_q;
   lwarp_id_t cu_warp_q[NUM_CU];
   sources_t cu_src_q[NUM_CU];
   logic [SOURCES-1:0] cu_read_q[NUM_CU];
@@ -117,11 +115,9 @@ module sct_sched
   cu_id_t cu_pick;
   logic [CU_COUNT_W-1:0] sfu_count;
   logic [CU_COUNT_W-1:0] lsu_count;
-  logic [CU_COUNT_W-1:0] mma_count;
   logic cu_ok_any;
   logic cu_ok_sfu;
   logic cu_ok_lsu;
-  logic cu_ok_mma;
   logic div_free;
   lwarp_id_t div_turn;
   logic [WARPS-1:0] div_held;
@@ -185,18 +181,15 @@ module sct_sched
   always_comb begin
     sfu_count = '0;
     lsu_count = '0;
-    mma_count = '0;
     for (int c = 0; c < NUM_CU; c++) begin
       sfu_count = sfu_count + CU_COUNT_W'(cu_busy_q[c] && cu_sfu_q[c]);
       lsu_count = lsu_count + CU_COUNT_W'(cu_busy_q[c] && cu_lsu_q[c]);
-      mma_count = mma_count + CU_COUNT_W'(cu_busy_q[c] && cu_mma_q[c]);
     end
   end
 
   assign cu_ok_any = |cu_free;
   assign cu_ok_sfu = cu_ok_any && (sfu_count < CU_COUNT_W'(SFU_CU_CAP));
   assign cu_ok_lsu = cu_ok_any && (lsu_count < CU_COUNT_W'(LSU_CU_CAP));
-  assign cu_ok_mma = cu_ok_any && (mma_count < CU_COUNT_W'(MMA_CU_CAP));
   assign div_free  = div_count_q < DIV_COUNT_W'(DIV_CREDITS);
 
   // DIVIDE TURN
@@ -335,7 +328,6 @@ module sct_sched
         PIPE_ALU: cu_ok = divide ? (cu_ok_any && div_ok) : cu_ok_any;
         PIPE_SFU: cu_ok = cu_ok_sfu;
         PIPE_LSU: cu_ok = cu_ok_lsu;
-        PIPE_MMA: cu_ok = cu_ok_mma;
         default:  cu_ok = cu_ok_any;
       endcase
     end
@@ -589,14 +581,12 @@ module sct_sched
       cu_busy_q <= '0;
       cu_sfu_q  <= '0;
       cu_lsu_q  <= '0;
-      cu_mma_q  <= '0;
     end else begin
       for (int c = 0; c < NUM_CU; c++) begin
         if (issue_now && (cu_pick == cu_id_t'(c))) begin
           cu_busy_q[c] <= 1'b1;
           cu_sfu_q[c]  <= (pick_uop.pipe == PIPE_SFU);
           cu_lsu_q[c]  <= (pick_uop.pipe == PIPE_LSU);
-          cu_mma_q[c]  <= (pick_uop.pipe == PIPE_MMA);
         end else if (issue.collected[c]) begin
           cu_busy_q[c] <= 1'b0;
         end

@@ -50,7 +50,6 @@ module sct_sched_chk
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
-  localparam int unsigned MMA_CU_CAP = 3;
   localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
   localparam int unsigned REPLAY_WAIT_BOUND = 4096;  // cycles from a refusal to its replay
   localparam int unsigned WAIT_W = $clog2(REPLAY_WAIT_BOUND + 1);
@@ -80,7 +79,6 @@ module sct_sched_chk
   logic          [NUM_CU-1:0] cu_busy_q;
   logic          [NUM_CU-1:0] cu_sfu_q;
   logic          [NUM_CU-1:0] cu_lsu_q;
-  logic          [NUM_CU-1:0] cu_mma_q;
   lwarp_id_t                  cu_warp_q    [NUM_CU];
   logic          [  REGS-1:0] cu_reads_q   [NUM_CU];
   logic          [  REGS-1:0] pending_q    [ WARPS];
@@ -155,7 +153,6 @@ module sct_sched_chk
   logic               bad_trap;
   logic   [   CU_W:0] sfu_count;
   logic   [   CU_W:0] lsu_count;
-  logic   [   CU_W:0] mma_count;
   logic   [ REGS-1:0] retire_clear  [WARPS];
   count_t             retire_total  [WARPS];
   count_t             retire_class  [WARPS] [4];
@@ -167,11 +164,9 @@ module sct_sched_chk
   always_comb begin
     sfu_count = '0;
     lsu_count = '0;
-    mma_count = '0;
     for (int c = 0; c < NUM_CU; c++) begin
       sfu_count = sfu_count + (CU_W + 1)'(cu_busy_q[c] && cu_sfu_q[c]);
       lsu_count = lsu_count + (CU_W + 1)'(cu_busy_q[c] && cu_lsu_q[c]);
-      mma_count = mma_count + (CU_W + 1)'(cu_busy_q[c] && cu_mma_q[c]);
     end
   end
 
@@ -179,8 +174,7 @@ module sct_sched_chk
     bad_busy = issue_valid_i && cu_busy_q[issue_cu_i];
     bad_cap = issue_valid_i &&
         (((issue_uop_i.pipe == PIPE_SFU) && (sfu_count >= (CU_W + 1)'(SFU_CU_CAP))) ||
-         ((issue_uop_i.pipe == PIPE_LSU) && (lsu_count >= (CU_W + 1)'(LSU_CU_CAP))) ||
-         ((issue_uop_i.pipe == PIPE_MMA) && (mma_count >= (CU_W + 1)'(MMA_CU_CAP))));
+         ((issue_uop_i.pipe == PIPE_LSU) && (lsu_count >= (CU_W + 1)'(LSU_CU_CAP))));
     bad_collect = 1'b0;
     for (int c = 0; c < NUM_CU; c++) begin
       if (collected_i[c] && !cu_busy_q[c] && !(issue_valid_i && (issue_cu_i == cu_id_t'(c))))
@@ -305,7 +299,6 @@ module sct_sched_chk
       cu_busy_q  <= '0;
       cu_sfu_q   <= '0;
       cu_lsu_q   <= '0;
-      cu_mma_q   <= '0;
       serial_q   <= '0;
       for (int l = 0; l < WARPS; l++) begin
         mem_issue_q[l] <= '0;
@@ -324,7 +317,6 @@ module sct_sched_chk
         cu_busy_q[issue_cu_i]  <= 1'b1;
         cu_sfu_q[issue_cu_i]   <= (issue_uop_i.pipe == PIPE_SFU);
         cu_lsu_q[issue_cu_i]   <= (issue_uop_i.pipe == PIPE_LSU);
-        cu_mma_q[issue_cu_i]   <= (issue_uop_i.pipe == PIPE_MMA);
         cu_warp_q[issue_cu_i]  <= issue_warp_i;
         cu_reads_q[issue_cu_i] <= issue_reads;
       end

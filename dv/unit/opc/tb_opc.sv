@@ -18,7 +18,6 @@ module tb_opc;
   localparam int unsigned PRESS_BANK = 1;
   localparam int unsigned SFU_UNITS = 2;  // the scheduler's caps on units per pipe
   localparam int unsigned LSU_UNITS = 3;
-  localparam int unsigned MMA_UNITS = 3;
   localparam int unsigned MOVE_TURN = NUM_CU - 1;  // moves of other units into one staging register
   localparam int unsigned READ_TURN = NUM_CU * 3 - 1;  // reads of other rows of one bank
 
@@ -1098,7 +1097,7 @@ module tb_opc;
   task automatic press(int q, bit reads);
     int eligible;
     int waited;
-    eligible = q == 2 ? SFU_UNITS : q == 3 ? LSU_UNITS : q == PORT_MMA ? MMA_UNITS : NUM_CU;
+    eligible = q == 2 ? SFU_UNITS : q == 3 ? LSU_UNITS : NUM_CU;
     drain();
     for (int p = 0; p < PORTS; p++) ready_pct[p] = 100;
     ready_pct[q] = 0;

@@ -11,7 +11,6 @@ module tb_sched;
   localparam int unsigned STARVE_LIMIT = 32;
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
-  localparam int unsigned MMA_CU_CAP = 3;
   localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
   localparam int unsigned INFLIGHT_MAX = 127;
   localparam int unsigned PROG_MAX = 512;
@@ -397,7 +396,6 @@ module tb_sched;
     if (free_cu() < 0) return 0;
     if (pipe == PIPE_SFU && cus_of(PIPE_SFU) >= SFU_CU_CAP) return 0;
     if (pipe == PIPE_LSU && cus_of(PIPE_LSU) >= LSU_CU_CAP) return 0;
-    if (pipe == PIPE_MMA && cus_of(PIPE_MMA) >= MMA_CU_CAP) return 0;
     return 1;
   endfunction
 
