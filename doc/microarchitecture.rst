@@ -355,9 +355,9 @@ The scheduler gives the matrix pipe no cap on collector units, as for the FMA pi
 instruction every other cycle like the FMA pipe and never waits on memory. Its only stall is the
 bank turn of its own writeback, so it is not a slow pipe that could hold units away from the
 FMA. A cap of three units lowers the busy share of ``mma_peak`` by about two points. The dynamic
-rounding mode is checked at issue as for the FMA pipe. Matrix writebacks use the collector's fifth writeback
-port and the fifth slot of ``sct_retire_if``, and the pipe's trap report is a further trap
-source of dispatch in its partition, like the ALU's.
+rounding mode is checked at issue as for the FMA pipe. Matrix writebacks use the collector's
+fifth writeback port and the fifth slot of ``sct_retire_if``, and the pipe's trap report is a
+further trap source of dispatch in its partition, like the ALU's.
 
 The staging register presents the instruction on ``sct_mma_if`` and keeps it until
 ``pipe.ready``. The pipe reads the rows straight from it in both beats and raises ``ready`` in

@@ -295,9 +295,11 @@ The worked examples of the specification are checked against the model in each r
        mode, an illegal encoding with a register out of range, and the legal edges
      - ``mma_illegal``
    * - Dependency-free matrix instructions from every resident warp, FP16 and BF16 and both
-       halves in turn: MMA_BUSY of each partition at least 95% of the window, and MMA_BUSY equal
-       to two cycles per matrix instruction issued over the run
+       halves in turn: MMA_BUSY of each partition at least 95% of the window
      - ``mma_peak``, ``mma_peak_large``
+   * - MMA_BUSY of each partition equal to two cycles per matrix instruction issued, trapping
+       ones included, read at the end of a run whose counters were not cleared
+     - ``mma_ops``, ``mma_illegal``
    * - GEMM on FP16 and BF16 tiles copied from global memory into shared memory by four warps a
        CTA, accumulated over eight tiles of K, results against the reference model and
        multiply-adds per cycle reported
