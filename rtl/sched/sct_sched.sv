@@ -19,13 +19,13 @@ module sct_sched
 );
 
   localparam int unsigned WARPS = WARPS_PER_PARTITION;
-  localparam int unsigned RETIRE_PORTS = 4;
+  localparam int unsigned RETIRE_PORTS = 5;
   localparam int unsigned SOURCES = 3;
   localparam int unsigned STARVE_LIMIT = 32;  // passed-over cycles before a warp takes priority
   localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
   localparam int unsigned INFLIGHT_W = 7;
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = '1;
-  localparam int unsigned DEC_W = 3;  // up to four retirements a cycle
+  localparam int unsigned DEC_W = 3;  // up to five retirements a cycle
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
   localparam int unsigned CU_COUNT_W = $clog2(NUM_CU + 1);
@@ -304,12 +304,12 @@ module sct_sched
     assign wait_empty = uop.serial || ((uop.pipe == PIPE_ALU) && (uop.func == 6'(ALU_BAR_SYNC)));
 
     assign frm_trap = (uop.rm == RM_DYNAMIC) && (fcsr_q[l][7:5] > FRM_MAX) &&
-        ((uop.pipe == PIPE_FMA) ||
+        ((uop.pipe == PIPE_FMA) || (uop.pipe == PIPE_MMA) ||
          ((uop.pipe == PIPE_SFU) &&
           ((uop.func == 6'(SFU_FDIV)) || (uop.func == 6'(SFU_FSQRT)))));
 
     assign head_trap[l] = (uop.trap != CAUSE_NONE) || frm_trap ||
-        !(uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU, PIPE_LSU});
+        !(uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU, PIPE_LSU, PIPE_MMA});
     assign trap_cause[l] = (uop.trap != CAUSE_NONE) ? uop.trap : CAUSE_ILLEGAL_INSN;
 
     assign hazard_ok = !sb_hit && !(writes && (&sb_valid_q[l])) && !war_hit && mem_ok &&
