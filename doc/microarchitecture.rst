@@ -468,7 +468,8 @@ Warp-wide rule and trap
 Only an instruction whose mask is all ones executes. Any other one passes through the stages
 in its order and gives a final writeback with ``rd_we`` and the mask clear and no flags. Its trap
 report (cause 1, the core-wide warp from ``PARTITION``, the instruction's mask and PC) is
-asserted for one cycle, in the first cycle in which that writeback is offered. The datapath runs
+asserted for one cycle, in the cycle in which the collector takes that writeback, which is the
+instruction's retirement. The datapath runs
 on its sources regardless and its results are dropped.
 
 .. list-table:: Writeback of a matrix instruction

@@ -278,8 +278,8 @@ The worked examples of the specification are checked against the model in each r
        just below a power of two
      - MMA unit testbench, random vectors
    * - Groups with a mask other than all ones between good instructions: one trap report with
-       cause 1, the group's mask, PC and core-wide warp, in the cycle the final writeback is
-       first offered, and a writeback with no register write and no flags
+       cause 1, the group's mask, PC and core-wide warp, in the cycle the collector takes the
+       final writeback, and a writeback with no register write and no flags
      - MMA unit testbench
    * - Writeback order, fields held under random backpressure, nothing lost, one instruction
        every two cycles for 200 instructions back to back, the busy strobe every cycle of that

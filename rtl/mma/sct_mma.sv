@@ -159,14 +159,8 @@ module sct_mma
   assign wb.fcsr = '0;
 
   // WARP-WIDE TRAP
-  logic offered_q;  // writeback refused at least once
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) offered_q <= 1'b0;
-    else if (wb.valid) offered_q <= !wb.ready;
-  end
-
-  assign trap.valid = wb.valid && last_stage.trapped && !offered_q;
+  // Reported in the cycle the collector takes the writeback, which is its retirement.
+  assign trap.valid = wb.valid && wb.ready && last_stage.trapped;
   assign trap.warp  = global_of(PARTITION, last_stage.warp);
   assign trap.mask  = last_stage.mask;
   assign trap.pc    = last_stage.pc;

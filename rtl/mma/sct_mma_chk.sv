@@ -96,14 +96,6 @@ module sct_mma_chk
     else fire_q <= pipe_fire;
   end
 
-  // Writeback refused in the previous cycle
-  logic refused_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) refused_q <= 1'b0;
-    else refused_q <= wb_valid && !wb_ready;
-  end
-
   // INPUT HANDSHAKE
   a_pipe_hold :
   assert property (pipe_valid && !pipe_ready |=> pipe_valid)
@@ -165,13 +157,13 @@ module sct_mma_chk
   assert property (wb_valid && head_trapped |-> !wb_rd_we && wb_mask == '0 && wb_fflags == '0)
   else $error("trapping instruction writes");
 
-  a_trap_first_offer :
-  assert property (wb_valid && head_trapped && !refused_q |-> trap_valid)
-  else $error("trap not reported with its writeback");
+  a_trap_at_take :
+  assert property (wb_fire && head_trapped |-> trap_valid)
+  else $error("trap not reported when its writeback is taken");
 
   a_trap_once :
-  assert property (trap_valid |-> wb_valid && head_trapped && !refused_q)
-  else $error("trap reported outside the first offer of its writeback");
+  assert property (trap_valid |-> wb_fire && head_trapped)
+  else $error("trap reported outside the take of its writeback");
 
   a_trap_fields :
   assert property (trap_valid |-> trap_warp == global_of(

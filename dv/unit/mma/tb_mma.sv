@@ -248,12 +248,12 @@ module tb_mma
     for (int k = 0; k < NUM_TAGS; k++) if (vec_tags[i][k]) tag_hits[k]++;
   endtask
 
-  // The trap report must come in the cycle that its final writeback is first offered.
+  // The trap report must come in the cycle that its final writeback is taken.
   task automatic check_trap_report();
     logic expected;
     int unsigned i;
     expected = 1'b0;
-    if (wb_if.valid === 1'b1 && !wb_hold && expect_q.size() != 0) begin
+    if (wb_if.valid === 1'b1 && wb_if.ready === 1'b1 && expect_q.size() != 0) begin
       i = expect_q[0];
       expected = is_trap(i);
     end
