@@ -508,7 +508,11 @@ it. An allocation is a free MSHR together with a free fill slot.
   L1D works out its free MSHRs, free fill slots and units for the next cycle both with and
   without a load miss in the current one, and the miss selects one. A miss that takes a new
   MSHR lowers the free MSHRs and fill slots, one that takes a queue slot lowers the free queue
-  slots, and a merge moves none of them.
+  slots, and a merge moves none of them. A merge into a slot whose last answer leaves in the
+  same cycle keeps that slot busy, so the with-miss count leaves out the slot's free and no unit
+  is given back for it. The checker asserts that the held units and the units reported in the
+  previous cycle never exceed the units (``a_reserved_within_units``), allowing one for a queue
+  head that takes a freed MSHR in the current cycle.
 - The LSU's ``held_count`` equals the number of holds in every cycle. The LSU counts the holds
   that start or end apart from the staged request, and the decision on that request moves the
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
@@ -646,6 +650,10 @@ its previous line is still being answered from the slot.
 - The slot frees once its answers are out, unless a miss merges into it in that cycle.
 - An abort needs nothing of its own. Every accepted load of an aborting warp is answered and
   retired as usual, so the slots drain like the MSHRs before the CTA's resources are freed.
+- ``MSHR_FULL`` counts only the cycles in which every MSHR is busy. Allocation also stops with
+  MSHRs free when every fill slot is busy, which needs answers held at the load output. No
+  counter separates that limit. ``MISS_QUEUED`` still counts the cycles in which a miss waits
+  for it, and in simulation the checker's cover point ``c_slots_all_busy`` records it.
 
 .. list-table::
    :header-rows: 1
@@ -688,6 +696,14 @@ any other. A stale slot:
 - keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
   frees;
 - counts among the slots that a later fence waits for.
+
+The install of a slot is decided in the cycle before it, from the slot's stale bit and the
+invalidation strobe of that cycle, so a slot busy at any invalidation before its install cycle
+installs nothing. An install that falls in the invalidation cycle itself is written into the
+data and tags, and the invalidation then clears its valid bit with all the others, because the
+invalidation is applied after the install. The line is read again by the next miss. The
+checker asserts that no valid bit survives an invalidation (``a_inval_clears_lines``) and
+that no slot busy at an invalidation installs after it (``a_no_install_from_before_inval``).
 
 A load miss to a line that has only a stale slot takes a new MSHR and slot, or joins the miss
 queue when no allocation is free or the queue is not empty. A line has at most one fresh open

@@ -5,7 +5,9 @@ module sct_l1d_chk
   import sct_mem_pkg::*;
 #(
     parameter int unsigned MSHRS = NUM_MSHR,
-    parameter int unsigned SLOTS = NUM_MSHR + 8
+    parameter int unsigned SLOTS = NUM_MSHR + 8,
+    parameter int unsigned WAYS = 4,
+    parameter int unsigned SETS = L1D_BYTES / LINE_BYTES / WAYS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -67,6 +69,8 @@ module sct_l1d_chk
     input int unsigned              free_kept,       // the free MSHR count kept with it
     input int unsigned              slots_kept,      // the free slot count kept with it
     input int unsigned              alloc_reserved,  // held or just freed for woken replays
+    input logic                     slot_merge_last, // a miss merges into a slot as it answers last
+    input logic                     mq_pop,          // the queue head allocates
     input logic                     mshr_merge,
     input logic [        MSHRS-1:0] mshr_stale,
     input logic [        MSHRS-1:0] hold_stale,
@@ -86,6 +90,7 @@ module sct_l1d_chk
     input logic                     install_valid,
     input logic [$clog2(SLOTS)-1:0] install_slot,
     input logic [       LINE_W-1:0] req_line,
+    input logic [         WAYS-1:0] line_valid    [SETS],
 
     // WRITE TRACKER AND ATOMIC QUEUE
     input logic wt_alloc,
@@ -95,6 +100,7 @@ module sct_l1d_chk
 
     // FENCE
     input logic fence_start,
+    input logic fence_stale,  // the fence invalidates the cache and marks busy slots
     input logic fence_done
 );
 
@@ -167,6 +173,13 @@ module sct_l1d_chk
   a_hold_for_its_replay :
   assert property (fresh_alloc && !req_held |-> alloc_units > alloc_reserved)
   else $error("a fresh miss took an allocation held for a woken replay");
+
+  // A wake is given only for an allocation that exists, so the held and woken replays never
+  // outnumber the units. An MSHR freed behind a queued miss wakes a waiter a cycle before the
+  // queue head takes it and gives its queue slot back.
+  a_reserved_within_units :
+  assert property (alloc_reserved <= alloc_units + 32'(mq_pop))
+  else $error("%0d allocations held or woken with %0d units", alloc_reserved, alloc_units);
 
   // FILL SLOTS
   a_slot_alloc_free :
@@ -330,6 +343,30 @@ module sct_l1d_chk
   a_fence_one :
   assert property (fence_start |-> !fence_open_q);
 
+  // A slot busy at an invalidation holds data read before it, so it must never install
+  // afterwards. An install in the invalidation cycle itself is written and removed again.
+  logic [SLOTS-1:0] before_inval_q;
+  logic             any_line_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      before_inval_q <= '0;
+    end else begin
+      if (fence_stale) before_inval_q <= slot_busy;
+      else if (slot_alloc) before_inval_q[slot_alloc_idx] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    any_line_valid = 1'b0;
+    for (int set = 0; set < SETS; set++) any_line_valid = any_line_valid || (line_valid[set] != '0);
+  end
+
+  a_no_install_from_before_inval :
+  assert property (install_valid && !fence_stale |-> !before_inval_q[install_slot]);
+  a_inval_clears_lines :
+  assert property (fence_stale |=> !any_line_valid);
+
   // COVER POINTS
   logic r_data_beat;
   logic b_beat;
@@ -376,6 +413,10 @@ module sct_l1d_chk
                   slot_busy[mshr_slot[mshr_alloc_idx]]);
   c_slots_all_busy :
   cover property (&slot_busy);
+  c_install_in_inval :
+  cover property (install_valid && fence_stale);
+  c_merge_into_last_answer :
+  cover property (slot_merge_last && install_valid && (slots_kept == 0));
 
 endmodule
 
@@ -432,6 +473,8 @@ bind sct_l1d sct_l1d_chk u_chk (
     .free_kept     (32'(u_miss.free_count_q)),
     .slots_kept    (32'(u_miss.slot_count_q)),
     .alloc_reserved(32'(reserved)),
+    .slot_merge_last(miss_take && u_miss.slot_answered && u_miss.slot_answer_merge),
+    .mq_pop        (u_miss.mq_pop),
     .mshr_merge    (miss_take && u_miss.slot_merge),
     .mshr_stale    (u_miss.stale_q),
     .hold_stale    (u_miss.hold_stale_q),
@@ -449,10 +492,12 @@ bind sct_l1d sct_l1d_chk u_chk (
     .install_valid (install_valid),
     .install_slot  (u_miss.u_fill.fe_slot_q),
     .req_line      (dmem.req_line),
+    .line_valid    (valid_q),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),
     .aq_alloc      (aq_alloc),
     .aq_full       (aq_full),
     .fence_start   (fence_start),
+    .fence_stale   (fence_stale),
     .fence_done    (dmem.fence_done)
 );

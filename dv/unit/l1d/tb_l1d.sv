@@ -257,6 +257,12 @@ module tb_l1d;
   int    stream_beats;
   int    stream_installs[NLINES];
   int    set_last[CACHE_SETS][2];  // the two lines each set installed last, newest first
+  bit    answers_steady;  // the load output takes every answer
+  bit    snipe_on;  // load the line the engine installs next, to merge in its install cycle
+  bit    fence_stream;  // a new fence as soon as the last ends
+  bit    stream_writes;  // memory behind the cache changes on streamed lines
+  int    merge_at_install;
+  int    install_at_inval;
 
   // AR after the last beat of the same ID, while a miss waits and only that MSHR is free
   int    last_beat_cycle[32];
@@ -512,7 +518,7 @@ module tb_l1d;
           if (read_err(idx) != '0) loads_err++;
         end
       end
-      dmem.ld_ready <= !hold_answers && ($urandom_range(0, 9) != 0);
+      dmem.ld_ready <= !hold_answers && (answers_steady || ($urandom_range(0, 9) != 0));
 
       // STORE COMPLETIONS
       if (dmem.st_valid && dmem.st_ready) begin
@@ -578,8 +584,8 @@ module tb_l1d;
         fence_wr_seq = op_seq;
         fence_at_seq = op_seq;
         for (int i = 0; i < 32; i++) fence_epoch[i] = rd_active[i] ? rd_epoch[i] : -1;
-      end else if (!fence_busy && (fence_req || (traffic_on && ($urandom_range(0, 399) == 0))))
-      begin
+      end else if (!fence_busy && (fence_req || fence_stream ||
+                                   (traffic_on && ($urandom_range(0, 399) == 0)))) begin
         fence_busy = 1'b1;
         fence_req = 1'b0;
         dmem.fence_valid <= 1'b1;
@@ -679,7 +685,11 @@ module tb_l1d;
 
         have = 1'b0;
         directed = 1'b0;
-        if ((retry_q.size() != 0) && (retry_time_q[0] <= cycle)) begin
+        if (snipe_on && (u_dut.u_miss.u_fill.fe_state_q == 2'd1) &&
+            (u_dut.u_miss.u_fill.fe_need_next == '0)) begin
+          r = load_of(int'(u_dut.u_miss.u_fill.line_q[u_dut.u_miss.u_fill.fe_slot_q] - line_of(0)));
+          have = 1'b1;
+        end else if ((retry_q.size() != 0) && (retry_time_q[0] <= cycle)) begin
           r = retry_q.pop_front();
           void'(retry_time_q.pop_front());
           have = 1'b1;
@@ -747,6 +757,18 @@ module tb_l1d;
         w = $urandom_range(0, NWORDS - 1);
         mem_write(w, $urandom);
       end
+      if (stream_writes && ($urandom_range(0, 3) == 0)) begin
+        int w;
+
+        w = STREAM_FIRST * WORDS + $urandom_range(0, 16 * WORDS - 1);
+        mem_write(w, $urandom);
+      end
+
+      // FILL-SLOT PROBES
+      if (u_dut.miss_take && u_dut.u_miss.slot_answered && u_dut.u_miss.slot_answer_merge &&
+          u_dut.install_valid && (u_dut.u_miss.slot_count_q == 0) && (mshr_wait_q.size() != 0))
+        merge_at_install++;
+      if (u_dut.install_valid && u_dut.fence_stale) install_at_inval++;
 
       // AXI READ ADDRESS
       if (axi.ar_valid && axi.ar_ready) begin
@@ -1087,6 +1109,12 @@ module tb_l1d;
     reload_on = 1'b0;
     reload_hits = 0;
     ar_checked = 0;
+    answers_steady = 1'b0;
+    snipe_on = 1'b0;
+    fence_stream = 1'b0;
+    stream_writes = 1'b0;
+    merge_at_install = 0;
+    install_at_inval = 0;
     for (int k = 0; k < 8; k++) gap_count[k] = 0;
     for (int w = 0; w < NWORDS; w++) vers[w].push_back($urandom);
     model_reset();
@@ -1175,6 +1203,45 @@ module tb_l1d;
              gap_count[5], gap_count[6], gap_count[7]);
     if (ar_checked < 50) fail("too few MSHR reuses checked in the stream");
     if (reload_hits != 2 * CACHE_SETS) fail("a line installed last in its set does not hit");
+
+    // MERGE IN THE INSTALL CYCLE WHILE SLOTS ARE SHORT
+    // Held answers keep every slot busy after its MSHR frees, so misses wait for allocations.
+    // Once answers flow, a load of the line the engine is about to install merges into the
+    // slot in its install cycle, while its one answer leaves.
+    fence_and_wait();
+    stream_mode = 1'b1;
+    hold_answers = 1'b1;
+    for (int k = 0; k < 64; k++) directed_q.push_back(load_of(STREAM_FIRST + 100 + k));
+    repeat (400) @(posedge clk);
+    answers_steady = 1'b1;
+    snipe_on = 1'b1;
+    hold_answers = 1'b0;
+    drain("merge at install");
+    snipe_on = 1'b0;
+    answers_steady = 1'b0;
+    stream_mode = 1'b0;
+    $display("merges into a slot in its install cycle with no slot free and a miss waiting: %0d",
+             merge_at_install);
+    if (merge_at_install == 0) fail("no merge met the install cycle of its slot");
+
+    // INSTALLS IN THE INVALIDATION CYCLE
+    // Fences follow each other back to back under a stream of misses while memory behind the
+    // cache changes, so some installs land in the cycle a fence invalidates. Loads accepted
+    // after each fence must read data no older than it.
+    fence_and_wait();
+    stream_mode = 1'b1;
+    stream_writes = 1'b1;
+    fence_stream = 1'b1;
+    for (int k = 0; k < 600; k++) begin
+      directed_q.push_back(load_of(STREAM_FIRST + $urandom_range(0, 15)));
+    end
+    while (directed_q.size() != 0) @(posedge clk);
+    fence_stream = 1'b0;
+    drain("installs against fences");
+    stream_writes = 1'b0;
+    stream_mode = 1'b0;
+    $display("installs in the cycle of an invalidation: %0d", install_at_inval);
+    if (install_at_inval == 0) fail("no install met an invalidation");
 
     $display("loads %0d (%0d with error beats), stores %0d, atomics %0d, refills %0d, fences %0d",
              loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
