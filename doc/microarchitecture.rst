@@ -635,11 +635,19 @@ its previous line is still being answered from the slot.
 - The fill engine takes one complete slot at a time. It reads the row once into a line
   register, which serves the install and every answer of the slot, so a bank takes one beat
   write and one row read per line.
-- When the engine is free as a last beat leaves the R register, it takes that slot in that
-  cycle. The last beat is forwarded from the R register and the other three banks are read at
-  once, so the line is in the line register two cycles after the last beat was accepted. A
-  slot that completes while the engine is busy waits. The engine takes waiting slots lowest
-  index first and reads each bank in a cycle in which the bank takes no beat.
+- A slot that completes while the engine is busy waits. The engine takes waiting slots in the
+  order in which their last beats arrived, from a 40-entry queue of slot numbers, and reads
+  each bank in a cycle in which the bank takes no beat.
+- When no slot waits and the engine is free as a last beat leaves the R register, it takes that
+  slot in that cycle. The last beat is forwarded from the R register and the other three banks
+  are read at once, so the line is in the line register two cycles after the last beat was
+  accepted. While any slot waits, the new slot joins the queue instead. Taking it directly would
+  let a stream of lines with several answers each, arriving every four cycles, keep a waiting
+  slot out of the engine for as long as the stream lasts.
+- A waiting slot is therefore taken within 40 takes of the engine, its own included. The
+  checker asserts this bound (``a_waiting_slot_bound``). While beats arrive, a slot taken from
+  the queue spends two cycles on bank reads before its first answer, so under a steady R stream
+  a backlog shrinks only while lines carry one answer each.
 - The line installs in the first cycle the engine holds it, unless a beat was errored or the
   slot is stale. Answers leave one per cycle from that cycle on. A held answer (the load
   output full) waits in its slot with the rest of the slot's answers and holds no MSHR.
@@ -665,7 +673,7 @@ its previous line is still being answered from the slot.
      - allocation with an MSHR
      - the last beat leaves the R register
    * - ``SLOT_FULL``
-     - the last beat, with the engine busy
+     - the last beat, with the engine busy or another slot waiting
      - the engine takes the slot
    * - ``SLOT_TAKEN``
      - the engine takes the slot

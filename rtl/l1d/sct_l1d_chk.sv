@@ -90,6 +90,11 @@ module sct_l1d_chk
     input logic                     install_valid,
     input logic [$clog2(SLOTS)-1:0] install_slot,
     input logic [       LINE_W-1:0] req_line,
+    input logic                     engine_fast,     // the slot in the R register is taken
+    input logic                     engine_start,    // the oldest waiting slot is taken
+    input logic [$clog2(SLOTS)-1:0] engine_pick,
+    input logic                     wait_push,       // a last beat leaves its slot waiting
+    input logic [$clog2(SLOTS)-1:0] beat_slot,
     input logic [         WAYS-1:0] line_valid    [SETS],
 
     // WRITE TRACKER AND ATOMIC QUEUE
@@ -367,6 +372,45 @@ module sct_l1d_chk
   a_inval_clears_lines :
   assert property (fence_stale |=> !any_line_valid);
 
+  // ENGINE TAKE ORDER
+  // A slot whose last beat found the engine busy or other slots waiting is taken within SLOTS
+  // takes of the engine, its own included.
+  logic [SLOTS-1:0] waiting_q;
+  int unsigned      passed_q     [SLOTS];
+  logic             engine_take;
+  logic [SLOTS-1:0] passed_over;
+
+  assign engine_take = engine_fast || engine_start;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      for (int s = 0; s < SLOTS; s++) passed_q[s] <= 0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!waiting_q[s]) passed_q[s] <= 0;
+        else if (engine_take) passed_q[s] <= passed_q[s] + 1;
+      end
+      if (engine_start) waiting_q[engine_pick] <= 1'b0;
+      if (wait_push) waiting_q[beat_slot] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      passed_over[s] = waiting_q[s] && (passed_q[s] >= SLOTS - 1) &&
+          !(engine_start && (engine_pick == s));
+    end
+  end
+
+  a_engine_takes_waiting :
+  assert property (engine_start |-> waiting_q[engine_pick]);
+  a_engine_fast_only_idle :
+  assert property (engine_fast |-> waiting_q == '0);
+  a_waiting_slot_bound :
+  assert property (engine_take |-> passed_over == '0)
+  else $error("a waiting slot was passed over by %0d takes", SLOTS - 1);
+
   // COVER POINTS
   logic r_data_beat;
   logic b_beat;
@@ -492,6 +536,11 @@ bind sct_l1d sct_l1d_chk u_chk (
     .install_valid (install_valid),
     .install_slot  (u_miss.u_fill.fe_slot_q),
     .req_line      (dmem.req_line),
+    .engine_fast   (u_miss.u_fill.fe_fast),
+    .engine_start  (u_miss.u_fill.fe_start && !u_miss.u_fill.fe_fast),
+    .engine_pick   (u_miss.u_fill.fe_pick),
+    .wait_push     (u_miss.u_fill.wait_push),
+    .beat_slot     (u_miss.u_fill.beat_slot_i),
     .line_valid    (valid_q),
     .wt_alloc      (wt_alloc),
     .wt_full       (wt_full),

@@ -147,9 +147,13 @@ module sct_l1d_fill
   logic                        fe_first_q;  // the first answer cycle, in which the line installs
   logic                        fe_install_q;
   logic      [  LINE_BITS-1:0] fill_buf_q;
-  logic      [      SLOTS-1:0] full_vec;
   logic                        fe_any_full;
   slot_idx_t                   fe_pick;
+  slot_idx_t                   wait_slot_q    [SLOTS];  // full slots in completion order
+  slot_idx_t                   wait_head_q;
+  slot_idx_t                   wait_tail_q;
+  logic      [     SLOT_W:0]   wait_count_q;
+  logic                        wait_push;
   logic                        fe_start;
   logic                        fe_fast;
   logic      [      BEATS-1:0] fe_read;
@@ -166,20 +170,39 @@ module sct_l1d_fill
   logic      [  LINE_BITS-1:0] fill_line;
   logic                        install_ok;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) full_vec[s] = (state_q[s] == SLOT_FULL);
-    fe_any_full = |full_vec;
-    fe_pick = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (full_vec[s]) fe_pick = slot_idx_t'(s);
+  // WAITING SLOTS
+  // Full slots are taken in the order their last beats arrived. Taking the slot in the R
+  // register ahead of them would let a stream of lines with several answers each keep a
+  // waiting slot out of the engine for good.
+  assign fe_any_full = (wait_count_q != '0);
+  assign fe_pick = (wait_head_q < slot_idx_t'(SLOTS)) ? wait_slot_q[wait_head_q] : '0;
+
+  // A line whose last beat is in the R register is taken at once when no slot waits, with that
+  // beat forwarded and the other banks read in the same cycle.
+  assign fe_fast = beat_last && !fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
+  assign fe_start = fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
+  assign wait_push = beat_last && !fe_fast;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wait_head_q  <= '0;
+      wait_tail_q  <= '0;
+      wait_count_q <= '0;
+    end else begin
+      if (wait_push) begin
+        wait_tail_q <= (wait_tail_q == slot_idx_t'(SLOTS - 1)) ? '0 : wait_tail_q + slot_idx_t'(1);
+      end
+      if (fe_start) begin
+        wait_head_q <= (wait_head_q == slot_idx_t'(SLOTS - 1)) ? '0 : wait_head_q + slot_idx_t'(1);
+      end
+      wait_count_q <= wait_count_q + (SLOT_W + 1)'(wait_push) - (SLOT_W + 1)'(fe_start);
     end
   end
 
-  // A line whose last beat is in the R register is taken at once, with that beat forwarded and
-  // the other banks read in the same cycle. It goes ahead of slots already waiting, so its beat
-  // need not be read back.
-  assign fe_fast = beat_last && ((fe_state_q == FE_IDLE) || fe_done);
-  assign fe_start = fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
+  always_ff @(posedge clk_i) begin
+    if (wait_push) wait_slot_q[wait_tail_q] <= beat_slot_i;
+  end
+
   assign fe_forward = fe_fast ? BEATS'(1) << (BEATS - 1) : '0;
 
   for (genvar b = 0; b < BEATS; b++) begin : g_bank

@@ -263,6 +263,7 @@ module tb_l1d;
   bit    stream_writes;  // memory behind the cache changes on streamed lines
   int    merge_at_install;
   int    install_at_inval;
+  int    engine_waits_max;
 
   // AR after the last beat of the same ID, while a miss waits and only that MSHR is free
   int    last_beat_cycle[32];
@@ -769,6 +770,10 @@ module tb_l1d;
           u_dut.install_valid && (u_dut.u_miss.slot_count_q == 0) && (mshr_wait_q.size() != 0))
         merge_at_install++;
       if (u_dut.install_valid && u_dut.fence_stale) install_at_inval++;
+      for (int s = 0; s < u_dut.u_miss.u_fill.SLOTS; s++) begin
+        if (u_dut.u_chk.waiting_q[s] && (u_dut.u_chk.passed_q[s] > engine_waits_max))
+          engine_waits_max = u_dut.u_chk.passed_q[s];
+      end
 
       // AXI READ ADDRESS
       if (axi.ar_valid && axi.ar_ready) begin
@@ -1115,6 +1120,7 @@ module tb_l1d;
     stream_writes = 1'b0;
     merge_at_install = 0;
     install_at_inval = 0;
+    engine_waits_max = 0;
     for (int k = 0; k < 8; k++) gap_count[k] = 0;
     for (int w = 0; w < NWORDS; w++) vers[w].push_back($urandom);
     model_reset();
@@ -1203,6 +1209,25 @@ module tb_l1d;
              gap_count[5], gap_count[6], gap_count[7]);
     if (ar_checked < 50) fail("too few MSHR reuses checked in the stream");
     if (reload_hits != 2 * CACHE_SETS) fail("a line installed last in its set does not hit");
+
+    // WAITING SLOTS UNDER A STREAM OF FOUR-ANSWER LINES
+    // Answers are held while lines complete, so slots wait for the engine. Then every answer is
+    // taken at once while each line carries four merged loads and the slave sends a line every
+    // four cycles, so the engine frees just as a last beat arrives.
+    fence_and_wait();
+    stream_mode = 1'b1;
+    hold_answers = 1'b1;
+    for (int k = 0; k < 120; k++) begin
+      for (int j = 0; j < 4; j++) directed_q.push_back(load_of(STREAM_FIRST + (k % 100)));
+    end
+    repeat (150) @(posedge clk);
+    answers_steady = 1'b1;
+    hold_answers = 1'b0;
+    drain("four-answer stream");
+    $display("four-answer stream: a waiting slot saw at most %0d takes of other slots",
+             engine_waits_max);
+    answers_steady = 1'b0;
+    stream_mode = 1'b0;
 
     // MERGE IN THE INSTALL CYCLE WHILE SLOTS ARE SHORT
     // Held answers keep every slot busy after its MSHR frees, so misses wait for allocations.
