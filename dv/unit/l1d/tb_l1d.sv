@@ -686,7 +686,7 @@ module tb_l1d;
 
         have = 1'b0;
         directed = 1'b0;
-        if (snipe_on && (u_dut.u_miss.u_fill.fe_state_q == 2'd1) &&
+        if (snipe_on && (u_dut.u_miss.u_fill.fe_state_q == 2'd1) &&  // FE_LOAD
             (u_dut.u_miss.u_fill.fe_need_next == '0)) begin
           r = load_of(int'(u_dut.u_miss.u_fill.line_q[u_dut.u_miss.u_fill.fe_slot_q] - line_of(0)));
           have = 1'b1;
