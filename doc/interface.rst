@@ -1048,7 +1048,8 @@ Control registers
 The APB slave answers in the second cycle of the access phase (one wait state). An address
 that is not in the table answers with ``apb_pslverr_o`` set: reads return zero and writes are
 dropped. Writes to read-only registers are ignored without an error. Counters are 32 bits,
-wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear.
+wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear. A counter
+takes each event one cycle after the event.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -208,17 +208,24 @@ module sct_regs
   end
 
   // COUNTERS
-  // Each counter keeps its next value ready, so that a late event from the memory units only
-  // selects it and does not ripple through the increment.
+  // The strobes are registered first, because several arrive late from deep logic in the pipes
+  // and the memory units, so a counter lags its event by one cycle. Each counter also keeps its
+  // next value ready, so that the strobe only selects it.
+  logic [NUM_COUNTERS-1:0] event_q;
   logic [31:0] counter_q[NUM_COUNTERS];
   logic [31:0] counter_next_q[NUM_COUNTERS];  // counter_q + 1
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_q) event_q <= '0;
+    else event_q <= event_strobe;
+  end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (!rst_ni || clear_q) begin
         counter_q[i] <= '0;
         counter_next_q[i] <= 32'd1;
-      end else if (event_strobe[i]) begin
+      end else if (event_q[i]) begin
         counter_q[i] <= counter_next_q[i];
         counter_next_q[i] <= counter_next_q[i] + 32'd1;
       end
