@@ -18,6 +18,10 @@ module tb_l1d;
   localparam int unsigned STREAM_LINES = 160;
   localparam int unsigned CACHE_SETS = L1D_BYTES / LINE_BYTES / 4;
   localparam int unsigned WATCH_LINE = 230;
+  localparam int unsigned HIT_LINE = 240;  // fills the load output queue with held answers
+  localparam int unsigned ORDER_LINE = 241;
+  localparam int unsigned RACE_STORE_LINE = 250;
+  localparam int unsigned RACE_LOAD_LINE = 251;
 
   // CLOCK AND RESET
   logic clk;
@@ -264,6 +268,41 @@ module tb_l1d;
   int    merge_at_install;
   int    install_at_inval;
   int    engine_waits_max;
+  int    watch_line;
+
+  // STORES AND ATOMICS TIMED AGAINST A LAST BEAT
+  bit    timed_armed;
+  req_t  timed_req;
+  int    timed_line;
+  int    timed_offset;  // presentation cycle minus the last beat of timed_line
+  int    timed_at;
+  int    timed_seen;
+  int    slot_last_beat;
+  int    slot_free_cycle;
+  int    slot_answers;
+  int    slot_answer_cycle;  // the latest answer the slot handed to the output queue
+  bit    order_by_wake;  // order refusals replay on wake_count[WAIT_ORDER] only
+  req_t  order_waiter_q[$];
+  int    order_refused_at;
+  wait_res_e order_res;
+  int    order_wake_at;
+  int    order_replay_at;
+  bit    order_replay_refused;
+
+  // FENCE AGAINST A LAST BEAT
+  bit    race_armed;
+  int    race_line;
+  int    race_ar;
+  int    race_last;
+  int    race_inval;
+  int    race_b;
+  int    race_load_at;
+  bit    race_load_hit;
+  bit    b_gate;  // hold write responses until b_gate_at
+  int    b_gate_at;
+  int    b_gate_offset;  // B response minus the predicted last beat of race_line
+  int    fences_started;
+  int    fence_start_cycle;
 
   // AR after the last beat of the same ID, while a miss waits and only that MSHR is free
   int    last_beat_cycle[32];
@@ -408,6 +447,7 @@ module tb_l1d;
     retry_q.delete();
     retry_time_q.delete();
     mshr_wait_q.delete();
+    order_waiter_q.delete();
     held_tb = 0;
     given_back = 0;
     given_back_q = 0;
@@ -582,6 +622,8 @@ module tb_l1d;
       end
       if (dmem.fence_valid && dmem.fence_ready) begin
         dmem.fence_valid <= 1'b0;
+        fences_started++;
+        fence_start_cycle = cycle;
         fence_wr_seq = op_seq;
         fence_at_seq = op_seq;
         for (int i = 0; i < 32; i++) fence_epoch[i] = rd_active[i] ? rd_epoch[i] : -1;
@@ -598,7 +640,25 @@ module tb_l1d;
           held_tb--;
           if (dmem.req_refuse || !dmem.req_alloc) given_back++;
         end
-        if (watch_on && (req_cur.kind == DMEM_STORE) && (req_cur.line == WATCH_LINE)) begin
+        if (timed_armed && (req_cur.kind != DMEM_LOAD) && (req_cur.line == timed_line)) begin
+          if (timed_seen < 0) begin
+            timed_seen = cycle;
+            if (dmem.req_refuse) begin
+              order_refused_at = cycle;
+              order_res = dmem.req_res;
+            end
+          end else if (dmem.req_refuse) begin
+            order_replay_refused = 1'b1;
+          end else begin
+            order_replay_at = cycle;
+          end
+        end
+        if (race_armed && (req_cur.kind == DMEM_LOAD) && (req_cur.line == race_line) &&
+            !dmem.req_refuse) begin
+          race_load_at  = cycle;
+          race_load_hit = u_dut.hit;
+        end
+        if (watch_on && (req_cur.kind != DMEM_LOAD) && (req_cur.line == watch_line)) begin
           if (dmem.req_refuse) watch_refused++;
           else if (hold_answers) fail("store accepted while its line still owed held answers");
           else watch_taken = 1'b1;
@@ -615,6 +675,8 @@ module tb_l1d;
           if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
             req_cur.held = 1'b0;
             mshr_wait_q.push_back(req_cur);
+          end else if (order_by_wake && (dmem.req_res == WAIT_ORDER)) begin
+            order_waiter_q.push_back(req_cur);
           end else begin
             req_cur.held = 1'b0;
             retry_q.push_back(req_cur);
@@ -625,7 +687,7 @@ module tb_l1d;
           case (req_cur.kind)
             DMEM_LOAD: begin
               tag_line[req_cur.tag] = req_cur.line;
-              watch_tag[req_cur.tag] = watch_taken && (req_cur.line == WATCH_LINE);
+              watch_tag[req_cur.tag] = watch_taken && (req_cur.line == watch_line);
               if (reload_on && u_dut.hit) reload_hits++;
               for (int k = 0; k < WORDS; k++)
               tag_floor[req_cur.tag][k] = floor_of(req_cur.line * WORDS + k);
@@ -741,6 +803,15 @@ module tb_l1d;
         given_back_q = given_back;
         given_back = 0;
       end
+
+      // WAKE-UPS OF ORDER WAITERS
+      if (dmem.wake_count[WAIT_ORDER] != '0) begin
+        if ((order_waiter_q.size() != 0) && (order_wake_at < 0)) order_wake_at = cycle;
+        while (order_waiter_q.size() != 0) begin
+          retry_q.push_front(order_waiter_q.pop_back());
+          retry_time_q.push_front(cycle);
+        end
+      end
       dmem.held_count <= HELD_W'(held_tb + given_back_q);
 
       if (($urandom_range(0, 2999) == 0)) hot_base = $urandom_range(0, NLINES - 1);
@@ -770,6 +841,14 @@ module tb_l1d;
           u_dut.install_valid && (u_dut.u_miss.slot_count_q == 0) && (mshr_wait_q.size() != 0))
         merge_at_install++;
       if (u_dut.install_valid && u_dut.fence_stale) install_at_inval++;
+      if (timed_armed && (slot_last_beat >= 0) && (slot_free_cycle < 0)) begin
+        if (u_dut.ans_valid && u_dut.ans_ready) begin
+          slot_answers++;
+          slot_answer_cycle = cycle;
+        end
+        if (u_dut.slot_freed) slot_free_cycle = cycle;
+      end
+      if (race_armed && (race_ar >= 0) && u_dut.fence_stale && (race_inval < 0)) race_inval = cycle;
       for (int s = 0; s < u_dut.u_miss.u_fill.SLOTS; s++) begin
         if (u_dut.u_chk.waiting_q[s] && (u_dut.u_chk.passed_q[s] > engine_waits_max))
           engine_waits_max = u_dut.u_chk.passed_q[s];
@@ -808,6 +887,13 @@ module tb_l1d;
             ar_checked++;
           end
           for (int k = 0; k < WORDS; k++) rd_snap[id][k] = mem_now(idx * WORDS + k);
+          // Change the line behind the cache once the refill has read it, and time the store's
+          // B response against the last beat the stream slave will send.
+          if (race_armed && (idx == race_line) && (race_ar < 0)) begin
+            race_ar = cycle;
+            b_gate_at = cycle + STREAM_LAT + BEATS + b_gate_offset;
+            mem_write(idx * WORDS, 32'hC0DE_0000 | 32'($urandom_range(0, 65535)));
+          end
         end
       end
       axi.ar_ready <= stream_mode || ($urandom_range(0, 3) != 0);
@@ -843,6 +929,9 @@ module tb_l1d;
         end
       end
       if (axi.r_valid && axi.r_ready && axi.r_last && (axi.r_id < 32)) begin
+        if (timed_armed && (rd_line[axi.r_id] == timed_line) && (slot_last_beat < 0))
+          slot_last_beat = cycle;
+        if (race_armed && (rd_line[axi.r_id] == race_line) && (race_last < 0)) race_last = cycle;
         last_beat_cycle[axi.r_id] = cycle;
         last_beat_new[axi.r_id]   = stream_mode;
       end
@@ -877,12 +966,26 @@ module tb_l1d;
               0, 1
           ) != 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
           axi.r_last <= (rd_beat[id] == 3);
+          if (timed_armed && (rd_beat[id] == 3) && (rd_line[id] == timed_line) && (timed_at < 0))
+            timed_at = cycle + 1 + timed_offset;
           rd_beat[id]++;
           if (!stream_mode && ($urandom_range(0, 3) == 0)) begin
             rd_time[id] = cycle + $urandom_range(1, 8);
           end
         end else begin
           axi.r_valid <= 1'b0;
+        end
+      end
+
+      // TIMED REQUEST
+      // Driven after the read data, so that a request can meet the last beat being driven now.
+      if (timed_armed && (timed_at >= 0) && (timed_seen < 0) && (cycle == timed_at - 1)) begin
+        if (req_active) begin
+          fail("the request port was busy when the timed request was due");
+        end else begin
+          req_cur = timed_req;
+          req_active = 1'b1;
+          drive_request(timed_req);
         end
       end
 
@@ -969,7 +1072,10 @@ module tb_l1d;
       // WRITE RESPONSE, in order
       if (axi.b_valid && axi.b_ready) begin
         axi.b_valid <= 1'b0;
-      end else if (!axi.b_valid && (b_time_q.size() != 0) && (b_time_q[0] <= cycle)) begin
+        if (b_gate && (race_b < 0)) race_b = cycle;
+      end else if (!axi.b_valid && (b_time_q.size() != 0) &&
+                   (b_gate ? ((b_gate_at >= 0) && (cycle >= b_gate_at - 1)) :
+                             (b_time_q[0] <= cycle))) begin
         bit err;
 
         void'(b_time_q.pop_front());
@@ -1121,6 +1227,14 @@ module tb_l1d;
     merge_at_install = 0;
     install_at_inval = 0;
     engine_waits_max = 0;
+    watch_line = WATCH_LINE;
+    timed_armed = 1'b0;
+    order_by_wake = 1'b0;
+    race_armed = 1'b0;
+    b_gate = 1'b0;
+    b_gate_at = -1;
+    fences_started = 0;
+    fence_start_cycle = -1;
     for (int k = 0; k < 8; k++) gap_count[k] = 0;
     for (int w = 0; w < NWORDS; w++) vers[w].push_back($urandom);
     model_reset();
@@ -1268,6 +1382,36 @@ module tb_l1d;
     $display("installs in the cycle of an invalidation: %0d", install_at_inval);
     if (install_at_inval == 0) fail("no install met an invalidation");
 
+    // STORES AND ATOMICS AGAINST A SLOT THAT OWES ITS ANSWER
+    // Warp 0 meets warp 1's miss in the cycle of the last beat, the install cycle and the one
+    // after, and must wait for the order wake of the slot free.
+    for (int atomic = 0; atomic < 2; atomic++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        string kind_name;
+
+        kind_name = (atomic != 0) ? "atomic" : "store";
+        slot_order_case($sformatf("slot order %s +%0d", kind_name, offset),
+                        atomic ? DMEM_ATOMIC : DMEM_STORE, ORDER_LINE + 2 * offset + atomic, 1,
+                        offset, 10);
+      end
+    end
+
+    // STORE AGAINST A SLOT WHOSE MSHR HAS FREED
+    slot_order_case("slot order after the MSHR free", DMEM_STORE, ORDER_LINE + 6, 2, 2, 8);
+
+    // FENCE COMPLETING IN THE CYCLE OF A LAST BEAT
+    // The fence waits for a store whose B response is swept across the last beat of a miss
+    // accepted after the fence started. The line changes behind the cache after its refill
+    // read it, so a load after the fence must miss and read the new value.
+    begin
+      int meets;
+
+      meets = 0;
+      for (int offset = -4; offset <= 4; offset++) fence_race_case(offset, meets);
+      $display("fence race: %0d of 9 runs invalidated in the cycle of the last beat", meets);
+      if (meets == 0) fail("no fence completed in the cycle of the last beat");
+    end
+
     $display("loads %0d (%0d with error beats), stores %0d, atomics %0d, refills %0d, fences %0d",
              loads_done, loads_err, stores_done, atomics_done, refills_done, fences_done);
     $display("refusals: mshr %0d wtrack %0d order %0d port %0d", refusals[WAIT_MSHR],
@@ -1302,6 +1446,160 @@ module tb_l1d;
                req_cur.kind, req_cur.line);
       fail($sformatf("requests still outstanding after the drain of %s", phase));
     end
+  endtask
+
+  // Three answers of a hit line fill the load output queue while the writeback port is held,
+  // so the slot of warp 1's miss keeps its answers until the hold ends.
+  task automatic slot_order_case(input string name, input dmem_kind_e kind, input int line,
+                                 input int loads, input int offset, input int hold);
+    int   waited;
+    req_t r;
+
+    fence_and_wait();
+    directed_q.push_back(load_of(HIT_LINE));
+    drain(name);
+    stream_mode  = 1'b1;
+    hold_answers = 1'b1;
+    for (int k = 0; k < 3; k++) directed_q.push_back(load_of(HIT_LINE));
+    waited = 0;
+    while ((u_dut.out_count_q != 3) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("%s: the output queue never filled", name));
+
+    // Arm the timed request
+    watch_on = 1'b1;
+    watch_line = line;
+    watch_taken = 1'b0;
+    watch_checked = 0;
+    watch_value = 32'hA5A5_0000 | 32'($urandom_range(0, 65535));
+    r = store_of(line, watch_value);
+    if (kind == DMEM_ATOMIC) begin
+      r = blank_request(line);
+      r.kind  = DMEM_ATOMIC;
+      r.amo   = AMO_SWAP;
+      r.adata = watch_value;
+    end
+    timed_req = r;
+    timed_line = line;
+    timed_offset = offset;
+    timed_at = -1;
+    timed_seen = -1;
+    slot_last_beat = -1;
+    slot_free_cycle = -1;
+    slot_answers = 0;
+    slot_answer_cycle = -1;
+    order_refused_at = -1;
+    order_wake_at = -1;
+    order_replay_at = -1;
+    order_replay_refused = 1'b0;
+    order_by_wake = 1'b1;
+    timed_armed = 1'b1;
+
+    // Misses of warp 1
+    for (int k = 0; k < loads; k++) begin
+      r = load_of(line);
+      r.warp = warp_id_t'(1);
+      directed_q.push_back(r);
+    end
+    waited = 0;
+    while ((slot_last_beat < 0) && (waited < 500)) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (cycle < slot_last_beat + hold) @(posedge clk);
+    hold_answers = 1'b0;
+    drain(name);
+
+    // Load after the write is answered
+    r = load_of(line);
+    directed_q.push_back(r);
+    drain(name);
+    timed_armed = 1'b0;
+    order_by_wake = 1'b0;
+    watch_on = 1'b0;
+    watch_taken = 1'b0;
+    stream_mode = 1'b0;
+
+    $display("%s: last beat %0d, presented %0d, refused %0d, slot freed %0d, wake %0d, replay %0d",
+             name, slot_last_beat, timed_seen, order_refused_at, slot_free_cycle, order_wake_at,
+             order_replay_at);
+    if (slot_last_beat < 0) fail($sformatf("%s: no last beat of the line", name));
+    if (timed_seen - slot_last_beat != offset)
+      fail($sformatf("%s: presented %0d cycles after the last beat, not %0d", name,
+                     timed_seen - slot_last_beat, offset));
+    if ((order_refused_at < 0) || (order_res != WAIT_ORDER))
+      fail($sformatf("%s: the first presentation was not refused for order", name));
+    if (slot_free_cycle <= slot_last_beat + hold)
+      fail($sformatf("%s: the slot freed before the writeback port was released", name));
+    if (slot_answers != loads)
+      fail($sformatf("%s: the slot gave %0d answers, not %0d", name, slot_answers, loads));
+    if (order_wake_at != slot_free_cycle + 1)
+      fail($sformatf("%s: order wake in cycle %0d, slot freed in %0d", name, order_wake_at,
+                     slot_free_cycle));
+    if (order_wake_at <= slot_answer_cycle)
+      fail($sformatf("%s: order wake before the last answer left the slot", name));
+    if (order_replay_refused || (order_replay_at <= order_wake_at))
+      fail($sformatf("%s: the replay was refused or came before its wake", name));
+    if (watch_checked != 1) fail($sformatf("%s: the load after the write was not checked", name));
+  endtask
+
+  task automatic fence_race_case(input int offset, inout int meets);
+    int   started;
+    int   first_load;
+    req_t r;
+
+    fence_and_wait();
+    stream_mode = 1'b1;
+    b_gate = 1'b1;
+    b_gate_at = -1;
+    b_gate_offset = offset;
+    race_line = RACE_LOAD_LINE;
+    race_ar = -1;
+    race_last = -1;
+    race_inval = -1;
+    race_b = -1;
+    race_load_at = -1;
+    race_armed = 1'b1;
+
+    // Store, then the fence
+    directed_q.push_back(store_of(RACE_STORE_LINE, 32'($urandom)));
+    while ((directed_q.size() != 0) || req_active) @(posedge clk);
+    started = fences_started;
+    fence_req = 1'b1;
+    while (fences_started == started) @(posedge clk);
+
+    // Miss after the fence started
+    r = load_of(RACE_LOAD_LINE);
+    r.warp = warp_id_t'(1);
+    directed_q.push_back(r);
+    drain("fence race");
+    first_load = race_load_at;
+    b_gate = 1'b0;
+
+    // Load after the fence
+    watch_line = RACE_LOAD_LINE;
+    watch_taken = 1'b1;
+    watch_checked = 0;
+    watch_value = mem_now(RACE_LOAD_LINE * WORDS);
+    directed_q.push_back(load_of(RACE_LOAD_LINE));
+    drain("load after the fence");
+    watch_taken = 1'b0;
+    race_armed = 1'b0;
+    stream_mode = 1'b0;
+
+    $display("fence race %0d: load %0d, AR %0d, B %0d, last beat %0d, invalidation %0d", offset,
+             first_load, race_ar, race_b, race_last, race_inval);
+    if (first_load <= fence_start_cycle)
+      fail($sformatf("fence race %0d: the miss was accepted before the fence started", offset));
+    if ((race_last < 0) || (race_b - race_last != offset))
+      fail($sformatf("fence race %0d: B response %0d cycles from the last beat", offset,
+                     race_b - race_last));
+    if (race_inval == race_last) meets++;
+    if (race_load_hit) fail($sformatf("fence race %0d: the load after the fence hit", offset));
+    if (watch_checked != 1)
+      fail($sformatf("fence race %0d: the load after the fence was not checked", offset));
   endtask
 
   task automatic fence_and_wait();
