@@ -22,6 +22,8 @@ module tb_l1d;
   localparam int unsigned ORDER_LINE = 241;
   localparam int unsigned RACE_STORE_LINE = 250;
   localparam int unsigned RACE_LOAD_LINE = 251;
+  localparam int unsigned RACE_BUSY_LINE = 252;  // keeps the fill engine on its held answers
+  localparam logic [1:0] SLOT_FULL = 2'd2;  // fill slot state: every beat in, engine not taken
 
   // CLOCK AND RESET
   logic clk;
@@ -281,9 +283,9 @@ module tb_l1d;
   int    slot_free_cycle;
   int    slot_answers;
   int    slot_answer_cycle;  // the latest answer the slot handed to the output queue
-  bit    order_by_wake;  // order refusals replay on wake_count[WAIT_ORDER] only
-  req_t  order_waiter_q[$];
-  int    order_refused_at;
+  bit        order_by_wake;  // order refusals replay on wake_count[WAIT_ORDER] only
+  req_t      order_waiter_q[$];
+  int        order_refused_at;
   wait_res_e order_res;
   int    order_wake_at;
   int    order_replay_at;
@@ -297,6 +299,7 @@ module tb_l1d;
   int    race_inval;
   int    race_b;
   int    race_load_at;
+  bit    race_slot_waiting;  // the refill's slot waited for the fill engine at the invalidation
   bit    race_load_hit;
   bit    b_gate;  // hold write responses until b_gate_at
   int    b_gate_at;
@@ -848,7 +851,14 @@ module tb_l1d;
         end
         if (u_dut.slot_freed) slot_free_cycle = cycle;
       end
-      if (race_armed && (race_ar >= 0) && u_dut.fence_stale && (race_inval < 0)) race_inval = cycle;
+      if (race_armed && (race_ar >= 0) && u_dut.fence_stale && (race_inval < 0)) begin
+        race_inval = cycle;
+        for (int s = 0; s < u_dut.u_miss.u_fill.SLOTS; s++) begin
+          if ((u_dut.u_miss.u_fill.state_q[s] == SLOT_FULL) &&
+              (u_dut.u_miss.u_fill.line_q[s] == line_of(race_line)))
+            race_slot_waiting = 1'b1;
+        end
+      end
       for (int s = 0; s < u_dut.u_miss.u_fill.SLOTS; s++) begin
         if (u_dut.u_chk.waiting_q[s] && (u_dut.u_chk.passed_q[s] > engine_waits_max))
           engine_waits_max = u_dut.u_chk.passed_q[s];
@@ -1407,9 +1417,21 @@ module tb_l1d;
       int meets;
 
       meets = 0;
-      for (int offset = -4; offset <= 4; offset++) fence_race_case(offset, meets);
+      for (int offset = -4; offset <= 4; offset++) fence_race_case(offset, 1'b0, meets);
       $display("fence race: %0d of 9 runs invalidated in the cycle of the last beat", meets);
       if (meets == 0) fail("no fence completed in the cycle of the last beat");
+    end
+
+    // FENCE WHILE A FILLED SLOT WAITS FOR THE ENGINE
+    // The same race with the fill engine held on the answers of another miss, so the slot of
+    // the changed line is filled and waiting when the fence invalidates.
+    begin
+      int waits;
+
+      waits = 0;
+      for (int offset = 1; offset <= 4; offset++) fence_race_case(offset, 1'b1, waits);
+      $display("fence race, engine busy: %0d of 4 runs invalidated while the slot waited", waits);
+      if (waits == 0) fail("no fence met a filled slot waiting for the engine");
     end
 
     $display("loads %0d (%0d with error beats), stores %0d, atomics %0d, refills %0d, fences %0d",
@@ -1431,19 +1453,21 @@ module tb_l1d;
 
     waited = 0;
     while ((waited < DRAIN_LIMIT) && (req_active || (retry_q.size() != 0) || fence_busy ||
-           (directed_q.size() != 0) || (mshr_wait_q.size() != 0) || (st_axi.size() != 0) ||
+           (directed_q.size() != 0) || (mshr_wait_q.size() != 0) ||
+           (order_waiter_q.size() != 0) || (st_axi.size() != 0) ||
            (st_done.size() != 0) || (at_port.size() != 0) || (at_expect.size() != 0) ||
            (port_q.size() != 0) || refill.req_valid || tags_busy() || refills_busy())) begin
       @(posedge clk);
       waited++;
     end
     if (waited >= DRAIN_LIMIT) begin
-      $display("outstanding: req %0d retry %0d fence %0d st_axi %0d st_done %0d at_port %0d",
-               req_active, retry_q.size(), fence_busy, st_axi.size(), st_done.size(),
-               at_port.size());
-      $display("  at_expect %0d port %0d refill %0d tags %0d refills %0d kind %0d line %0d",
-               at_expect.size(), port_q.size(), refill.req_valid, tags_busy(), refills_busy(),
-               req_cur.kind, req_cur.line);
+      $display("outstanding: req %0d retry %0d order %0d fence %0d st_axi %0d st_done %0d",
+               req_active, retry_q.size(), order_waiter_q.size(), fence_busy, st_axi.size(),
+               st_done.size());
+      $display("  at_port %0d at_expect %0d port %0d refill %0d tags %0d refills %0d",
+               at_port.size(), at_expect.size(), port_q.size(), refill.req_valid, tags_busy(),
+               refills_busy());
+      $display("  kind %0d line %0d", req_cur.kind, req_cur.line);
       fail($sformatf("requests still outstanding after the drain of %s", phase));
     end
   endtask
@@ -1545,12 +1569,29 @@ module tb_l1d;
     if (watch_checked != 1) fail($sformatf("%s: the load after the write was not checked", name));
   endtask
 
-  task automatic fence_race_case(input int offset, inout int meets);
-    int   started;
-    int   first_load;
-    req_t r;
+  task automatic fence_race_case(input int offset, input bit engine_busy, inout int hits);
+    int    started;
+    int    first_load;
+    int    waited;
+    string name;
+    string note;
+    req_t  r;
 
+    if (engine_busy) name = $sformatf("fence race, engine busy, %0d", offset);
+    else name = $sformatf("fence race %0d", offset);
     fence_and_wait();
+    if (engine_busy) begin
+      directed_q.push_back(load_of(HIT_LINE));
+      drain(name);
+      hold_answers = 1'b1;
+      for (int k = 0; k < 3; k++) directed_q.push_back(load_of(HIT_LINE));
+      waited = 0;
+      while ((u_dut.out_count_q != 3) && (waited < 200)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200) fail($sformatf("%s: the output queue never filled", name));
+    end
     stream_mode = 1'b1;
     b_gate = 1'b1;
     b_gate_at = -1;
@@ -1561,6 +1602,7 @@ module tb_l1d;
     race_inval = -1;
     race_b = -1;
     race_load_at = -1;
+    race_slot_waiting = 1'b0;
     race_armed = 1'b1;
 
     // Store, then the fence
@@ -1570,11 +1612,23 @@ module tb_l1d;
     fence_req = 1'b1;
     while (fences_started == started) @(posedge clk);
 
-    // Miss after the fence started
+    // Misses after the fence started
+    if (engine_busy) begin
+      for (int k = 0; k < 2; k++) directed_q.push_back(load_of(RACE_BUSY_LINE));
+      waited = 0;
+      while (!(axi.r_valid && axi.r_ready && axi.r_last) && (waited < 200)) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
     r = load_of(RACE_LOAD_LINE);
     r.warp = warp_id_t'(1);
     directed_q.push_back(r);
-    drain("fence race");
+    if (engine_busy) begin
+      while (fence_busy) @(posedge clk);
+      hold_answers = 1'b0;
+    end
+    drain(name);
     first_load = race_load_at;
     b_gate = 1'b0;
 
@@ -1589,17 +1643,17 @@ module tb_l1d;
     race_armed = 1'b0;
     stream_mode = 1'b0;
 
-    $display("fence race %0d: load %0d, AR %0d, B %0d, last beat %0d, invalidation %0d", offset,
-             first_load, race_ar, race_b, race_last, race_inval);
+    note = "";
+    if (race_slot_waiting) note = ", slot waiting";
+    $display("%s: load %0d, AR %0d, B %0d, last beat %0d, invalidation %0d%s", name, first_load,
+             race_ar, race_b, race_last, race_inval, note);
     if (first_load <= fence_start_cycle)
-      fail($sformatf("fence race %0d: the miss was accepted before the fence started", offset));
+      fail($sformatf("%s: the miss was accepted before the fence started", name));
     if ((race_last < 0) || (race_b - race_last != offset))
-      fail($sformatf("fence race %0d: B response %0d cycles from the last beat", offset,
-                     race_b - race_last));
-    if (race_inval == race_last) meets++;
-    if (race_load_hit) fail($sformatf("fence race %0d: the load after the fence hit", offset));
-    if (watch_checked != 1)
-      fail($sformatf("fence race %0d: the load after the fence was not checked", offset));
+      fail($sformatf("%s: B response %0d cycles from the last beat", name, race_b - race_last));
+    if (engine_busy ? race_slot_waiting : (race_inval == race_last)) hits++;
+    if (race_load_hit) fail($sformatf("%s: the load after the fence hit", name));
+    if (watch_checked != 1) fail($sformatf("%s: the load after the fence was not checked", name));
   endtask
 
   task automatic fence_and_wait();
