@@ -1202,6 +1202,11 @@ Q. A store accepted in the cycle its slot installs is overwritten by the install
    then be accepted, and a load of L after the store's B response must return the stored value.
    The case with atomics is the same with an atomic in place of the store.
 
+   L1D unit testbench phases ``slot order store +0`` to ``+2`` and ``slot order atomic +0`` to
+   ``+2``. The load output queue is first filled with three held answers of hits to another
+   line, so that the held port keeps the answer in the slot (Test plan, section Fill-slot
+   counterexamples at the L1D ports).
+
 R. A slot filled in the cycle of an invalidation installs data read before it.
 
    1. Warp 1 loads line A, which misses and takes the MSHR and slot 0. Warp 0 issues a FENCE,
@@ -1230,6 +1235,13 @@ R. A slot filled in the cycle of an invalidation installs data read before it.
    changes B's word between the L2's read of B and the fence's completion. After
    ``fence_done``, a load of B must miss and return the new value.
 
+   L1D unit testbench phases ``fence race -4`` to ``fence race 4``. The L1D invalidates one cycle
+   after the B response, so the run at -1 is the one whose invalidation falls in the cycle of the
+   last beat. The phases ``fence race, engine busy, 1`` to ``4`` hold the fill engine on the
+   answers of another line, so that B's slot has its data and waits for the engine when the
+   fence invalidates. A copy of the L1D that marks stale only the slots whose MSHR is still open
+   passes the nine runs without the busy engine and fails these four.
+
 S. A store refused for a slot whose MSHR has freed is never woken.
 
    1. Warp 1 loads line L twice. The first load takes the MSHR and a slot, and the second merges.
@@ -1249,6 +1261,11 @@ S. A store refused for a slot whose MSHR has freed is never woken.
    store to L in the second cycle after the last beat, after the MSHR free has been counted.
    The store must be refused with ``WAIT_ORDER``, ``wake`` for warp 0 must rise after the
    second answer is written back, and the replayed store must be accepted.
+
+   L1D unit testbench phase ``slot order after the MSHR free``, with the output queue filled as
+   for trace Q. At the L1D's ports the wake is ``wake_count[WAIT_ORDER]``, which must rise in the
+   cycle after the slot frees, and the slot frees once it has handed its second answer to the
+   output queue.
 
 What the models leave out
 -------------------------

@@ -704,3 +704,93 @@ Both kernels were seen to fail on scratch copies outside the repository: with th
 reloaded words changed, and with the reload moved ahead of the store or the atomic, so that it
 returns the old value. Each copy failed in all 48 rounds (``fill_store_reload`` at read latency
 128, ``atomic_after_miss`` at read latency 60).
+
+Fill-slot counterexamples at the L1D ports
+------------------------------------------
+
+The protocol models found three faults of the fill-slot rules (traces Q, R and S of the protocol
+model notes). The L1D unit testbench runs each of them at the L1D's ports, with the read slave in
+its fixed-latency mode. The testbench times a request or a B response from the last beat of a
+refill and fails the phase if the event did not land in the intended cycle, so a change of the
+L1D's timing shows as a failure rather than a case silently left unreached. Data are checked
+against the testbench's versioned memory, and the load after each write must also return exactly
+the word that was written.
+
+The load output queue of the L1D holds three answers. A held writeback port alone would let up
+to three answers leave the slot, so the two slot-order phases first fill the queue with three held
+answers of hits to another line. The slot then keeps its answers until the port is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Phase
+     - Checks
+   * - Trace Q. Warp 1 misses on line L and the writeback port is held for 10 cycles after L's
+       last beat. Warp 0 presents a store to L in the cycle of the last beat, in the cycle after
+       and in the one after that, one run each. The same three runs with an ``amoswap.w`` in
+       place of the store
+     - ``slot order store +0`` to ``+2``, ``slot order atomic +0`` to ``+2``
+     - The request is presented at the intended offset from the last beat and refused with
+       ``WAIT_ORDER``. The slot frees after the port is released, ``wake_count[WAIT_ORDER]``
+       is raised in the cycle after the slot free, the replay comes after that wake and is
+       accepted, and a load of L after the write's completion returns the written word
+   * - Trace S. Warp 1 loads L twice (a miss and a merge) with no other request in flight. The
+       port is held for 8 cycles from the last beat, and warp 0 presents a store to L in the
+       second cycle after it
+     - ``slot order after the MSHR free``
+     - As for trace Q, and the wake comes after the slot has handed its second answer to the
+       output queue
+   * - Trace R. A store to line C is accepted, then a FENCE, which waits for it. A load miss to
+       line B is accepted after the fence has started. Word 0 of B is changed behind the cache
+       in the cycle of B's AR, after the slave has read the line. The store's B response is
+       placed from 4 cycles before B's last beat to 4 after, one run each
+     - ``fence race -4`` to ``fence race 4``
+     - The miss is accepted after the fence started, and the B response lands at the intended
+       offset. At least one run must invalidate in the cycle of B's last beat. After
+       ``fence_done`` a load of B must miss and return the new word
+   * - Trace R with the fill engine busy. As above, but the output queue is filled with held
+       hit answers and a second line D is loaded twice after the fence starts, so the engine
+       stays on D's answers. The miss to B is presented after D's last beat, and the B response
+       is placed 1 to 4 cycles after B's last beat. The port is released once the fence is done
+     - ``fence race, engine busy, 1`` to ``4``
+     - As above, except that at least one run must invalidate while B's slot has every beat and
+       waits for the fill engine (probed on the slot state)
+
+On the present RTL every phase passes in the unit run (``python3 dv/run_unit.py --unit l1d``) and
+under the second simulator (``make poppy-unit-l1d``). In the slot-order runs the slot frees 11 or
+12 cycles after the last beat and the order wake follows in the next cycle. In the fence runs the
+L1D invalidates one cycle after the B response, so the run at offset -1 is the one that
+invalidates in the cycle of the last beat, and the load after the fence misses. With the engine
+busy, all four runs invalidate while B's slot waits for the engine.
+
+Each phase was seen to fail on a scratch copy outside the repository, with one rule of the L1D
+removed. The copies left out the random and streaming phases, switched the bound checker's
+assertions off and reported every failure rather than stopping at the first. The checker stops
+the full testbench earlier on three of these faults (``a_write_clear_of_slots`` for the first,
+``a_no_install_from_before_inval`` for the last two).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Result
+   * - Stores and atomics refused only while the slot of their line waits for its last beat
+       (``line_busy_o`` of the fill slots limited to slots in the fill state)
+     - ``slot order store +2``, ``slot order atomic +2`` and ``slot order after the MSHR free``
+       fail. The write is accepted at its first presentation while its line still owes held
+       answers, and after the store the load returns the old word. The runs at +0 and +1 are
+       still refused
+   * - Order waiters woken by the MSHR free instead of the slot free
+     - ``slot order store +0`` to ``+2`` and ``slot order atomic +0`` fail, and the copy then
+       stops at its limit of 20 errors. The wake comes one cycle after the last beat (or not at
+       all at +2), the replay is refused again, and the write is never woken, so each drain gives
+       up after 20,000 cycles
+   * - The invalidation left out of the install decision that is made in the cycle of the last
+       beat
+     - ``fence race 0`` fails, where the L1D invalidates in the cycle after the last beat. The
+       slot installs the old word, and the load after the fence hits it
+   * - Stale marks given only to slots whose MSHR is still open
+     - ``fence race, engine busy, 1`` to ``4`` fail, because the waiting slot installs the old
+       word and the load after the fence hits it. The nine runs without the busy engine pass on
+       this copy
