@@ -23,7 +23,7 @@ module tb_l1d;
   localparam int unsigned RACE_STORE_LINE = 250;
   localparam int unsigned RACE_LOAD_LINE = 251;
   localparam int unsigned RACE_BUSY_LINE = 252;  // keeps the fill engine on its held answers
-  localparam logic [1:0] SLOT_FULL = 2'd2;  // fill slot state: every beat in, engine not taken
+  localparam logic [1:0] SLOT_FULL = 2'd2;  // slot state with every beat in, before the engine
 
   // CLOCK AND RESET
   logic clk;
