@@ -118,8 +118,8 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
-  or an unwritten register). It moves a complete instruction (every operand read and its data
-  held) into the staging register of its pipe when that is empty or sends its last beat in the
+  or an unwritten register). A unit is complete once every operand read has been granted. It
+  moves into the staging register of its pipe when that is empty or sends its last beat in the
   same cycle, strobes ``collected`` for the unit, and presents the instruction to the pipe as
   beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
   the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
@@ -139,6 +139,12 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   reads its row, and its data leaves the bank in the next cycle. Sources that are zero never
   wait. A unit takes data from all four banks in the same cycle, so its operands in different
   banks do not wait on each other.
+- A complete unit can move in the cycle in which its last data leaves the banks. The staging
+  register then takes that data straight from the bank outputs and the rest from the unit. A
+  unit whose last read is granted in cycle t strobes ``collected`` in cycle t + 1 at the
+  earliest, and the scheduler can choose it again in cycle t + 2. We free the unit this way
+  rather than by an early signal to the scheduler because a full staging register can still
+  hold a complete unit, and because the move arbitration stays out of the issue decision.
 - A writeback that writes a register takes its bank for one cycle, or for two when it writes
   part of a row that was written before (the row is read, merged and written). Every per-line
   LSU writeback takes the bank again. A bank reads no operand in a cycle in which a writeback
