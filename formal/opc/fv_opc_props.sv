@@ -53,7 +53,7 @@ module fv_opc_props
     always_comb begin
       if (rst_ni) begin
         assert ((cu_grant[c] & ~cu_need[c]) == '0);
-        if (cu_move[c]) assert (cu_valid[c] && cu_need[c] == '0 && cu_inflight[c] == '0);
+        if (cu_move[c]) assert (cu_valid[c] && cu_need[c] == '0);
         if (cu_load[c]) assert (!cu_valid[c] || cu_move[c]);
       end
       if (rst_ni && past_valid_q && !load_q[c]) begin

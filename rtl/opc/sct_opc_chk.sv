@@ -127,7 +127,7 @@ module sct_opc_chk
     assert property ((cu_grant[c] & ~cu_need[c]) == '0);
 
     a_move_complete :
-    assert property (cu_move[c] |-> cu_valid[c] && cu_need[c] == '0 && cu_inflight[c] == '0);
+    assert property (cu_move[c] |-> cu_valid[c] && cu_need[c] == '0);
 
     a_pipe_known :
     assert property (cu_valid[c] |-> cu_head[c].uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,

@@ -72,13 +72,18 @@ module sct_opc_cu
     end
   end
 
+  // The last operands go to the staging register straight from the banks, which frees the unit
+  // a cycle sooner.
+  for (genvar o = 0; o < NUM_OPS; o++) begin : g_out
+    assign data_o[o] = inflight_q[o] ? rdata_i[bank_q[o]] : data_q[o];
+  end
+
   assign valid_o    = valid_q;
-  assign complete_o = valid_q && need_q == '0 && inflight_q == '0;
+  assign complete_o = valid_q && need_q == '0;
   assign head_o     = head_q;
   assign need_o     = valid_q ? need_q : '0;
   assign inflight_o = inflight_q;
   assign bank_o     = bank_q;
   assign row_o      = row_q;
-  assign data_o     = data_q;
 
 endmodule

@@ -784,7 +784,7 @@ module tb_opc;
                 if (op_row[c][o] == bank_row[k]) begin
                   op_wait[c][o] = 1'b0;
                   banks_served[c][k] = 1'b1;
-                  if (cycle + 2 > cu_done_at[c]) cu_done_at[c] = cycle + 2;
+                  if (cycle + 1 > cu_done_at[c]) cu_done_at[c] = cycle + 1;
                 end else begin
                   op_passed[c][o]++;
                   if (op_passed[c][o] > most_reads_passed) most_reads_passed = op_passed[c][o];
