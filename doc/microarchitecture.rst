@@ -118,8 +118,12 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
-  or an unwritten register). A unit is complete once every operand read has been granted. It
-  moves into the staging register of its pipe when that is empty or sends its last beat in the
+  or an unwritten register). A unit is complete from the cycle after the bank has read the row
+  of its last waiting operand, whether by the unit's own read or by a read that serves the same
+  row for another unit. A unit writes every row it is served into its operand registers in the
+  cycle the row leaves the bank, whether or not it moves in that cycle, so a unit held by a full
+  staging register, a lost move pick or the order of its warp moves later from its own
+  registers. It moves into the staging register of its pipe when that is empty or sends its last beat in the
   same cycle, strobes ``collected`` for the unit, and presents the instruction to the pipe as
   beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU and
   the matrix pipe are the exceptions and take all 32 lanes in one transfer (see below). Pipes
