@@ -32,7 +32,14 @@ include tools/flow.mk
 
 all: ci
 
-ci: lint test elab formal coverage equiv mutants
+# Each step is timed, so that the log of a run gives its wall and CPU time step by step.
+CI_STEPS := lint test elab formal coverage equiv mutants
+
+ci:
+	@for step in $(CI_STEPS); do \
+	  bash -c 'TIMEFORMAT="ci step $$0: %R s wall, %U s user, %S s system"; time $$1 --no-print-directory $$0' \
+	    $$step "$(MAKE)" || exit 1; \
+	done
 
 # LINT
 lint: lint-verilator lint-slang
