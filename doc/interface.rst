@@ -237,7 +237,8 @@ one instruction trap with the same cause, all of them are in the mask. A lane ha
 this order: misaligned, shared range, access fault. Lanes of one instruction with different
 causes may give two reports, and the first one counts. An illegal encoding is reported as cause
 1 even if it also names a register out of range. When two traps of one
-CTA are seen in the same cycle, the lower warp index wins. Other CTAs are not disturbed.
+CTA are seen in the same cycle, the trap of the warp with the lower index within the CTA (the
+warp field of the report) wins, whichever warp slots the two warps occupy. Other CTAs are not disturbed.
 Traps found before issue (illegal instruction or register, ECALL, EBREAK, fetch fault) are
 precise: nothing after the trapping instruction issues. Traps found later (misaligned jumps and
 accesses, shared range, access and atomic faults) are reported when the instruction retires, and

@@ -547,12 +547,20 @@ Trap reports
   retirement on ``sct_retire_if``, because the collector takes a writeback that merges into a
   partly written row (a load with misaligned lanes is one) only in its write cycle, a cycle
   after it reads the row. The report is therefore not registered in the LSU: it is the writeback
-  register's trap bit and the collector's ``ready``. Dispatch registers every trap source, so
-  reports that retire in one cycle are compared in one cycle, and the lower warp wins.
-- At most one writeback with trapping lanes waits in the LSU's writeback registers, over both
-  partitions, so the LSU never has two reports in one cycle. A source with trapping lanes is
-  not granted while another one waits for the collector, and its partition's writeback register
-  loads nothing in that cycle.
+  register's trap bit and the collector's ``ready``.
+- The ALU follows the same rule for a misaligned jump. Its report is the output register's trap
+  bit and the collector's ``ready``, so a writeback that the collector holds off delays the
+  report with it. The jump writes no register, so the collector takes it without a bank write.
+  Any later pipe with a trap port reports the same way.
+- Dispatch registers every trap source, so reports that retire in one cycle are compared in one
+  cycle. Within one CTA the warp with the lower index in the CTA (``ctx_order``, the warp field
+  of the report) wins. The slot number is never compared, because a CTA's warps can sit in
+  slots of either order on the Large build.
+- At most one writeback with trapping lanes is in the LSU's writeback registers, over both
+  partitions, so the LSU never has two reports in one cycle. At most one source with trapping
+  lanes is granted in a cycle over both partitions, and none while another one waits for the
+  collector. A trapping source that loses is not granted, and its partition's writeback
+  register loads nothing in that cycle.
 - The instruction retires once, with the lanes that did not trap written back, and gives one
   report: the lanes of its first cause in the order misaligned, shared range, access fault.
   Lanes with a later cause are neither written back nor reported.
