@@ -451,15 +451,9 @@ module sct_alu
   assign wb.fcsr        = o_fcsr_q;
 
   // MISALIGNED TARGET TRAP
-  logic       trap_valid_q;
   warp_id_t   trap_warp_q;
   lane_mask_t trap_mask_q;
   word_t      trap_pc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) trap_valid_q <= 1'b0;
-    else trap_valid_q <= join_move && join_misaligned != '0;
-  end
 
   always_ff @(posedge clk_i) begin
     if (join_move) begin
@@ -469,7 +463,9 @@ module sct_alu
     end
   end
 
-  assign trap.valid = trap_valid_q;
+  // The report goes out with the collector's take of the writeback, which is the jump's
+  // retirement. Dispatch registers it.
+  assign trap.valid = wb_done && o_trapped_q;
   assign trap.warp  = trap_warp_q;
   assign trap.mask  = trap_mask_q;
   assign trap.pc    = trap_pc_q;

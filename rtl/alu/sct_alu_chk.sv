@@ -101,6 +101,13 @@ warp_data_t
   a_trap_strobe :
   assert property (trap_valid |=> !trap_valid);
 
+  // Misaligned jump reported at take
+  a_trap_at_retire :
+  assert property (trap_valid == (wb_valid && wb_ready && wb_last && o_trapped_q));
+
+  a_trap_no_write :
+  assert property (wb_valid && o_trapped_q |-> !wb_rd_we);
+
   // A control instruction retires only after its transfer, unless it trapped.
   a_ctrl_order :
   assert property (wb_valid && o_ctrl_q |-> o_sent_q || o_trapped_q);
