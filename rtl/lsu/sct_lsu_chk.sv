@@ -28,6 +28,10 @@ module sct_lsu_chk
     input lane_mask_t [NUM_PARTITIONS-1:0] refuse_mask,
     input logic                            trap_valid,
     input lane_mask_t                      trap_mask,
+    input logic       [NUM_PARTITIONS-1:0] trap_retire,    // trapping writeback taken
+    input logic       [NUM_PARTITIONS-1:0] trap_ask,       // trapping source holds the grant
+    input logic       [NUM_PARTITIONS-1:0] trap_gnt,
+    input logic       [NUM_PARTITIONS-1:0] trap_wait,
 
     // WRITEBACKS
     input logic       [NUM_PARTITIONS-1:0] wb_valid,
@@ -262,6 +266,32 @@ module sct_lsu_chk
   a_trap_at_retire :
   assert property (trap_valid |-> (wb_valid & wb_ready & wb_last) != '0);
 
+  // ONE TRAP REPORT AT A TIME
+  // A granted trap is owed until its report, and no second one is granted before it.
+  logic trap_owed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) trap_owed_q <= 1'b0;
+    else if (trap_gnt != '0) trap_owed_q <= 1'b1;
+    else if (trap_valid) trap_owed_q <= 1'b0;
+  end
+
+  a_trap_one_retire :
+  assert property ($onehot0(trap_retire));
+  a_trap_one_grant :
+  assert property ($onehot0(trap_gnt));
+  a_trap_report_owed :
+  assert property (trap_valid |-> trap_owed_q);
+  a_trap_grant_free :
+  assert property (trap_gnt != '0 |-> !trap_owed_q || trap_valid);
+  a_trap_reported :
+  assert property (trap_owed_q && !trap_valid |=> trap_owed_q);
+
+  c_trap_both_asks :
+  cover property (!$onehot0(trap_ask));
+  c_trap_held_second :
+  cover property (trap_ask != '0 && trap_wait != '0);
+
   // TAGS AND ENTRIES NEVER TAKEN TWICE OR FREED WHEN IDLE
   a_lt_take :
   assert property (lt_take |-> !lt_valid[lt_idx]);
@@ -390,6 +420,10 @@ bind sct_lsu sct_lsu_chk u_chk (
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),
     .trap_mask       (trap.mask),
+    .trap_retire     (u_retire.trap_retire),
+    .trap_ask        (u_retire.trap_ask),
+    .trap_gnt        (u_retire.trap_grant),
+    .trap_wait       (u_retire.trap_wait),
     .wb_valid        (chk_wb_valid),
     .wb_ready        (chk_wb_ready),
     .wb_mask         (chk_wb_mask),

@@ -320,6 +320,8 @@ module sct_lsu_retire
   logic [SOURCES-1:0] trap_gnt;
   logic [NUM_PARTITIONS-1:0] trap_wait;  // a trapping writeback not taken in this cycle
   logic [NUM_PARTITIONS-1:0] trap_retire;
+  logic [NUM_PARTITIONS-1:0] trap_ask;  // a trapping source holds the partition's grant
+  logic [NUM_PARTITIONS-1:0] trap_grant;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_wb
     logic                          out_valid_q;
@@ -335,6 +337,8 @@ module sct_lsu_retire
     assign out_free = !out_valid_q || wb[p].ready;
     assign trap_wait[p] = out_valid_q && out_trap_q && !wb[p].ready;
     assign trap_retire[p] = out_valid_q && out_trap_q && wb[p].ready;
+    assign trap_ask[p] = (pick & src_needs_trap) != '0;
+    assign trap_grant[p] = (pick & trap_gnt) != '0;
 
     // Round-robin from turn_q, so a stream of line writebacks cannot hold off a retirement.
     always_comb begin
@@ -375,7 +379,7 @@ module sct_lsu_retire
       end else begin
         if (load) out_valid_q <= 1'b1;
         else if (wb[p].ready) out_valid_q <= 1'b0;
-        if (load) out_trap_q <= (trap_gnt & part_pick[p]) != '0;
+        if (load) out_trap_q <= trap_grant[p];
         else if (wb[p].ready) out_trap_q <= 1'b0;
         for (int s = 0; s < SOURCES; s++) begin
           if (pick[s] && load) turn_q <= (s == SOURCES - 1) ? '0 : ($clog2(SOURCES))'(s + 1);
