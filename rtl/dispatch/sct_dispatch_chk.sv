@@ -2,7 +2,9 @@
 module sct_dispatch_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
-(
+#(
+    parameter int unsigned TRAP_SRC_N = 2 * NUM_PARTITIONS + 1
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         launch_valid_i,
@@ -42,8 +44,32 @@ module sct_dispatch_chk
     input logic                         gran_short,
     input logic     [NUM_CTA_SLOTS-1:0] trapped_q,
     input logic     [NUM_CTA_SLOTS-1:0] cta_all_idle,
-    input logic     [              1:0] abort_age_q   [ NUM_CTA_SLOTS]
+    input logic     [              1:0] abort_age_q   [ NUM_CTA_SLOTS],
+    input logic     [   TRAP_SRC_N-1:0] trap_live,
+    input logic     [   TRAP_SRC_N-1:0] trap_wins,
+    input logic     [   CTA_SLOT_W-1:0] trap_cta      [   TRAP_SRC_N],
+    input logic     [              4:0] trap_order    [   TRAP_SRC_N],    // warp index in the CTA
+    input warp_id_t                     trap_warp     [   TRAP_SRC_N]
 );
+
+  // TRAP SELECTION
+  // Traps of one CTA seen together are ranked by the warp index in the CTA, never by slot.
+  for (genvar s = 0; s < TRAP_SRC_N; s++) begin : g_trap_rank
+    for (genvar o = 0; o < TRAP_SRC_N; o++) begin : g_other
+      if (o != s) begin : g_pair
+        logic same_cta;
+        assign same_cta = trap_live[s] && trap_live[o] && trap_cta[s] == trap_cta[o];
+
+        a_trap_lowest_warp :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            trap_wins[s] && same_cta |-> trap_order[s] <= trap_order[o]);
+
+        c_trap_tie_reversed :
+        cover property (@(posedge clk_i) disable iff (!rst_ni)
+            same_cta && trap_order[s] < trap_order[o] && trap_warp[s] > trap_warp[o]);
+      end
+    end
+  end
 
   // HANDSHAKES
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -209,5 +235,10 @@ bind sct_dispatch sct_dispatch_chk u_chk (
     .gran_short    (u_alloc.gran_short),
     .trapped_q     (trapped_q),
     .cta_all_idle  (cta_all_idle),
-    .abort_age_q   (abort_age_q)
+    .abort_age_q   (abort_age_q),
+    .trap_live     (trap_live),
+    .trap_wins     (trap_wins),
+    .trap_cta      (trap_cta),
+    .trap_order    (trap_order),
+    .trap_warp     (trap_warp_q)
 );

@@ -1,0 +1,2 @@
+#define LOAD_PAIR
+#include "trap_slot_order.S"
