@@ -88,6 +88,16 @@ non-zero, with no other warp able to raise it.
      - ``abort_replay_drain``
    * - Two traps of one CTA retire in consecutive cycles, with whole and split refills
      - ``trap_pair``, ``trap_pair_sweep``, ``trap_pair_split``
+   * - Trapping writebacks of the load and shared-memory sources in both partitions, in 16 CTAs
+       of two warps with random and swept read latency. Every trapping writeback merges, so it
+       waits a cycle for the collector while the other partition asks for a trapping grant. The
+       LSU checker asserts one trapping grant and one report at a time, and the harness fails a
+       trapping retirement without its report
+     - ``trap_sources``, ``trap_sources_sweep``
+   * - Warps of one CTA in slots of reversed order (warp 0 in slot 3, warp 1 in slot 0), which
+       the placement rules allow on the Large build only, trapping together in 16 CTAs. The
+       dispatch checker asserts that the lower warp index in the CTA wins
+     - ``trap_slot_order_large``, ``trap_slot_order_load_large``
    * - A store with misaligned lanes right behind a load refused for an MSHR. The store is
        refused behind with every lane, and its replay traps on the misaligned lanes alone and
        writes the others
@@ -125,7 +135,10 @@ non-zero, with no other warp able to raise it.
 
 The harness times a retirement by the cycle in which the collector takes the final writeback.
 That is the cycle of the bank write, which the collector checker asserts (``a_write_at_take``),
-and the harness fails a trap report that comes before a retirement it can time to the cycle. On
+and the harness fails a trap report that comes before a retirement it can time to the cycle.
+The ALU checker asserts that a misaligned jump is reported exactly in the cycle its writeback is
+taken (``a_trap_at_retire``) and that the writeback writes no register. The collector therefore
+takes it in the cycle it is first offered, and no kernel can hold it off with other writebacks. On
 both builds, CTA 15 of both sweeps retires the ECALL and the split load in one cycle, and
 CTAs 17 and 18 retire the ECALL a cycle before the load. The report names warp 1 in all three
 CTAs of ``trap_early_ecall``, and warp 2, then warp 3 twice in ``trap_early_ecall_above``. The
@@ -154,9 +167,11 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
      - Hit by
    * - sct_dispatch_chk
      - launch held for a CTA slot, warp slots, register granules or shared memory
-       (``c_refuse_*``); all 16 CTA barriers in use; an aborted CTA still draining misses
+       (``c_refuse_*``); all 16 CTA barriers in use; an aborted CTA still draining misses; two
+       traps of one CTA in one cycle from warps in slots of reversed order
+       (``c_trap_tie_reversed``)
      - ``cta_slots`` (Large), ``reg_granules``, ``back_to_back``, ``launch_nofit``,
-       ``launch_wait``, ``gather_err``
+       ``launch_wait``, ``gather_err``, ``trap_slot_order_load_large``
    * - sct_fetch_chk
      - four refills in flight; an invalidation while a refill is out; both instruction-buffer
        entries full
@@ -190,8 +205,10 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
      - SFU unit testbench, ``fp_ops``
    * - sct_lsu_chk
      - 32-way shared bank conflict; broadcast; 32 lanes adding to one shared word; a line
-       crossing; a misaligned trap
-     - ``smem``, ``smem_add32``, ``line_cross``, ``misaligned``
+       crossing; a misaligned trap; trapping sources of both partitions in one cycle
+       (``c_trap_both_asks``); a trapping source held while another trapping writeback waits
+       (``c_trap_held_second``)
+     - ``smem``, ``smem_add32``, ``line_cross``, ``misaligned``, ``trap_sources`` (Large)
    * - sct_l1d_chk
      - 32 MSHRs busy; miss queue full; merge into a live MSHR; 48 write-tracker entries; SLVERR
        and DECERR on loads and stores; a fence behind misses
