@@ -715,6 +715,36 @@ not exist yet says so.
      - The assertions in every top-level test and the L1D unit testbench, and the top-level
        tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
        and replays.
+   * - DR-80
+     - Large build: both partitions grant a trapping LSU writeback in one cycle, because neither
+       writeback register holds one yet, and the collectors take both in the next cycle. The
+       single LSU trap port would carry two reports and lose one.
+     - high
+     - No change to the logic. The LSU already grants at most one source with trapping lanes
+       per cycle over both partitions, and none while another one waits. The notes now say so,
+       and the LSU checker asserts one trapping grant at a time, one taken trapping writeback a
+       cycle and a report for every granted trap (``a_trap_one_grant``,
+       ``a_trap_one_retire``, ``a_trap_report_owed``, ``a_trap_reported``).
+     - ``trap_sources`` and ``trap_sources_sweep`` on the Large build, which hit
+       ``c_trap_both_asks`` and ``c_trap_held_second``.
+   * - DR-81
+     - "The lower warp wins" did not say which index is compared. A CTA with warp 0 in slot 3
+       and warp 1 in slot 0 gets the wrong report if slots are compared.
+     - low
+     - Dispatch already ranked by the warp index in the CTA. The specification and the notes now
+       name that index, and the dispatch checker asserts it (``a_trap_lowest_warp``). Only the
+       Large build can place a CTA's warps in reversed slots.
+     - ``trap_slot_order_load_large``, with a tie in one of its 16 CTAs (cover
+       ``c_trap_tie_reversed``). A dispatch that ranks by slot fails it.
+   * - DR-82
+     - The ALU reported a misaligned jump when its writeback was first offered, not when the
+       collector took it.
+     - medium
+     - The ALU now reports in the cycle the collector takes that writeback, and its checker
+       asserts it (``a_trap_at_retire``). The jump writes no register, so the collector takes it
+       in the cycle it is offered, and the two cycles were the same before the change.
+     - The ALU assertions in every top-level test, with misaligned jumps in ``misaligned``,
+       ``launch_trap`` and the slot order tests.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -195,7 +195,9 @@ module sct_dispatch_chk
 
 endmodule
 
-bind sct_dispatch sct_dispatch_chk u_chk (
+bind sct_dispatch sct_dispatch_chk #(
+    .TRAP_SRC_N(NUM_TRAP_SRC)
+) u_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .launch_valid_i(launch_valid_i),

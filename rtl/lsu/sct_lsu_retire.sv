@@ -320,7 +320,9 @@ module sct_lsu_retire
   logic [SOURCES-1:0] trap_gnt;
   logic [NUM_PARTITIONS-1:0] trap_wait;  // a trapping writeback not taken in this cycle
   logic [NUM_PARTITIONS-1:0] trap_retire;
-  logic [NUM_PARTITIONS-1:0] trap_ask;  // a trapping source holds the partition's grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PARTITIONS-1:0] trap_ask;  // read only by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PARTITIONS-1:0] trap_grant;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_wb
