@@ -97,7 +97,7 @@ not exist yet says so.
      - high
      - An eight-entry miss queue holds misses that find every MSHR busy, and a freed MSHR is
        reallocated in the next cycle.
-     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues);
+     - Copy-kernel bandwidth test ``copy``;
        top-level tests ``miss_copy``, ``miss_copy_bp`` and ``queued_merge`` (MSHRs and miss queue
        full, every value checked).
    * - DR-11
@@ -105,13 +105,13 @@ not exist yet says so.
        cycle, and two LSU collector units capped each partition below the target.
      - high
      - One LSU input per partition, and up to three collector units may hold LSU instructions.
-     - Copy-kernel bandwidth test ``copy_large`` (the target is missed, see the known issues).
+     - Copy-kernel bandwidth test ``copy_large``.
    * - DR-12
      - Copy-kernel stores. A 32-entry write tracker refilled through the replay path is reused
        after about 146 cycles.
      - high
      - A 48-entry write tracker.
-     - Copy-kernel bandwidth test ``copy`` (the target is missed, see the known issues).
+     - Copy-kernel bandwidth test ``copy``.
    * - DR-13
      - Random-source FMA kernel. A collector unit held through both beats and the wait for the
        pipe needs about 3.5 of 4 units at the target rate.
@@ -715,7 +715,7 @@ not exist yet says so.
      - The assertions in every top-level test and the L1D unit testbench, and the top-level
        tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
        and replays.
-   * - DR-80
+   * - DR-83
      - Large build: both partitions grant a trapping LSU writeback in one cycle, because neither
        writeback register holds one yet, and the collectors take both in the next cycle. The
        single LSU trap port would carry two reports and lose one.
@@ -727,7 +727,7 @@ not exist yet says so.
        ``a_trap_one_retire``, ``a_trap_report_owed``, ``a_trap_reported``).
      - ``trap_sources`` and ``trap_sources_sweep`` on the Large build, which hit
        ``c_trap_both_asks`` and ``c_trap_held_second``.
-   * - DR-81
+   * - DR-84
      - "The lower warp wins" did not say which index is compared. A CTA with warp 0 in slot 3
        and warp 1 in slot 0 gets the wrong report if slots are compared.
      - low
@@ -736,7 +736,7 @@ not exist yet says so.
        Large build can place a CTA's warps in reversed slots.
      - ``trap_slot_order_load_large``, with a tie in one of its 16 CTAs (cover
        ``c_trap_tie_reversed``). A dispatch that ranks by slot fails it.
-   * - DR-82
+   * - DR-85
      - The ALU reported a misaligned jump when its writeback was first offered, not when the
        collector took it.
      - medium

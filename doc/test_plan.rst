@@ -264,6 +264,85 @@ Minimum, maximum and sign injection follow the F extension's rules directly.
        with all warps resident
      - ``packed_peak``, ``packed_peak_large``
 
+Matrix multiply-accumulate
+--------------------------
+
+Expected values come from an integer model of the arithmetic rules of the interface
+specification (section Matrix multiply-accumulate), written in Python for the unit testbench.
+The model is trusted only after two cross-checks in the same run, on every output of the
+vectors in which no truncation drops a bit and every input is finite: the exact rational sum
+rounded once must give the same result and flags, and where one product is nonzero, so must
+SoftFloat's binary32 fused multiply-add of the widened inputs. A run fails if either check
+disagrees, if fewer than 2,000 and 300 outputs took part, or if SoftFloat does not give
+0x7FC00000 with NV for a signaling NaN times one and for infinity times zero plus a quiet NaN.
+The worked examples of the specification are checked against the model in each run as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Test
+   * - One dot product repeated over the tile, with the unread rows of A full of NaNs and
+       infinities: truncation at and below 2^(E-27), negative addends cut toward zero, subnormal
+       inputs aligned at the minimum exponent, a cut that changes the result against exact rounding,
+       an exact subnormal sum with UF after a product cut to zero, ties and carries
+       into the next binade, cancellation with and without dropped bits, every rule for the
+       sign of zero, subnormal C, overflow by mode, subnormal results with and without UF, each
+       NaN and infinity rule, in both formats, both halves and every static and dynamic mode
+     - MMA unit testbench, directed vectors
+   * - Random tiles with clustered exponents (half of them with C set to cancel the products),
+       wide exponents with specials, one product per output, tiny and huge values, and C
+       just below a power of two
+     - MMA unit testbench, random vectors
+   * - Groups with a mask other than all ones between good instructions: one trap report with
+       cause 1, the group's mask, PC and core-wide warp, in the cycle the collector takes the
+       final writeback, and a writeback with no register write and no flags
+     - MMA unit testbench
+   * - Writeback order, fields held under random backpressure, nothing lost, one instruction
+       every two cycles for 200 instructions back to back, the busy strobe every cycle of that
+       stream and two cycles per instruction, a reset in mid-traffic and an instruction in the
+       first cycle after it
+     - MMA unit testbench
+
+   * - The reference model's dot products against the integer model: the directed dot products
+       above in every mode and every output of 150 random tiles per format
+     - ``fp_crosscheck``
+   * - Worked examples, signaling NaNs in rows that only the upper half reads, random tiles in
+       both halves, every static mode and two dynamic ones, one product per output, and
+       accumulation through the destination across both formats, with fflags read back
+     - ``mma_ops``
+   * - A diverged group, a warp with an exited thread, the short second warp of a CTA of 48
+       threads, a group split inside a convergence barrier, each register field out of range,
+       bits 31:28 other than 0000 with bit 26 set, rm 101 and 110, frm 5 and 7 in the dynamic
+       mode, an illegal encoding with a register out of range, and the legal edges
+     - ``mma_illegal``
+   * - Dependency-free matrix instructions from every resident warp, FP16 and BF16 and both
+       halves in turn: MMA_BUSY of each partition at least 95% of the window
+     - ``mma_peak``, ``mma_peak_large``
+   * - MMA_BUSY of each partition equal to two cycles per matrix instruction issued, trapping
+       ones included, read at the end of a run whose counters were not cleared
+     - ``mma_ops``, ``mma_illegal``
+   * - GEMM on FP16 and BF16 tiles copied from global memory into shared memory by four warps a
+       CTA, accumulated over eight tiles of K, results against the reference model and
+       multiply-adds per cycle reported
+     - ``mma_gemm``, ``mma_gemm_large``
+   * - The matrix encodings (both formats and halves, every rm), their range checks with rd
+       counted as a source, and the illegal encodings around them
+     - decode unit testbench
+   * - Matrix instructions in the collector's random traffic and pressure runs: whole rows of
+       a, b and c checked against the register model in one transfer, staging held until taken
+     - collector unit testbench, collector checker, ``make formal`` (the staging register holds
+       its head and rows while it is not taken)
+
+The testbench declares a cover point for each format, rounding mode and the dynamic mode, a
+truncation that drops a bit, cancellation to zero, overflow, a subnormal output, UF, quiet and
+signaling NaNs, infinity times zero, infinities of opposite signs, an infinite result, all
+addends zero, the upper half of A, the warp-wide trap and a held writeback with an instruction
+waiting. It fails if the vectors it checked missed any of them.
+
+The MMA unit testbench runs twice, on the Large build in partition 1 (``unit-mma``) and on the
+Small build in partition 0 (``unit-mma_small``), on the same vectors.
+
 Divide turn
 -----------
 
@@ -525,3 +604,210 @@ Each kernel was seen to fail when a copy of the harness's AXI slave flipped one 
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered
 line (``mshr_churn``), and when one of its own expectations (a trap cause, REPLAY_WTRACK or a
 replay count) was changed.
+
+Copy bandwidth
+--------------
+
+The copy kernels move at least 1 MB per build at a read latency of 128 cycles: one CTA of 256
+threads on the Small build and four such CTAs on the Large build. The warps take chunks of lines
+from a counter of their CTA with a global atomic. ``copy`` rotates eight registers over chunks of
+32 lines and moves 1 MB, and ``copy_pipelined`` rotates six registers over chunks of 24 lines and
+moves 342 chunks (1,050,624 bytes) on Small and four times 86 chunks on Large. The harness
+counts the R beats accepted at the AXI port (instruction refills included) from the first beat to
+the last. The target of 90% of 32 bytes per cycle applies to that whole window, and the
+test fails below it. Beside it the harness gives the rate over the middle 80% of the window: the
+beats accepted in the cycles from F + S/10 to L - S/10, where F and L are the cycles of the first
+and last beat, S = L - F + 1 and S/10 is rounded down, divided by the cycles of that range.
+
+With ``--axi-stats``, which the copy test lines set, the harness also prints what it sees on the
+read channel:
+
+- the MSHR round, from an AR to the next AR on the same ARID (mean, minimum, maximum);
+- the cycles from the last beat of a read to the next AR on the same ARID, as a histogram of 1 to
+  16 cycles and more, and per ARID;
+- the cycles from each AR to its last beat;
+- the share of cycles with an R beat, over the window and in each tenth of it.
+
+These figures cover ARID 0 to 31 (the data-cache refills). The refusal and replay counters of
+every run are read over APB at the end and printed on the ``counters`` lines of the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Whole window
+     - Middle 80%
+     - Mean MSHR round
+   * - ``copy`` (Small)
+     - 92.1%
+     - 94.6%
+     - 136.8 cycles
+   * - ``copy_pipelined`` (Small)
+     - 90.9%
+     - 93.3%
+     - 138.5 cycles
+   * - ``copy_large`` (Large)
+     - 93.2%
+     - 95.6%
+     - 135.0 cycles
+   * - ``copy_pipelined_large`` (Large)
+     - 93.6%
+     - 95.7%
+     - 134.9 cycles
+
+The figures come from ``make test`` lines run alone on the RTL with fill slots. Every read took
+at least 131 cycles from AR to its last beat, and the next AR on the same ARID came at least 2
+cycles after the last beat, so no round was shorter than 133 cycles. A mean round of 142.2
+cycles is the longest that keeps the 32 MSHRs at 90%. All four runs lose most at the ends of the
+window, 73.5% to 85.0% in the first tenth and 82.3% to 89.3% in the last.
+
+Fill slots and line order
+-------------------------
+
+With fill slots, a load miss frees its MSHR at the last beat and leaves its line in a fill slot
+until every answer it owes is written back (design review DR-80 and DR-81). These kernels put a
+store or an atomic of one thread on a line while another warp's refill of that line is in flight or
+still owes answers, and the same thread then loads the word back. Every load result is compared
+with the reference model, and the kernel also checks each reloaded word and the final value of word
+0 of every line against the value it wrote. The filler warps load the line three times each (in
+``atomic_after_miss`` only when the miss comes first) and run FMAs, multiplies and cached loads
+into registers of every bank between the refill and its answers, so that the refill owes up to
+about twenty answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - DR-80, a store meets a line whose fill slot has installed it and still owes answers.
+       Warp 0 and the fillers load words 1 to 31 of line L, and lane 0 of warp 2 stores to word 0
+       of L and loads it back, in 48 rounds of three kinds: after 0 to 3 loop turns, right behind
+       its own load of word 1 of L (refused for order and replayed at the MSHR free), and as soon
+       as that load is answered
+     - ``fill_store_reload`` (read latency 128 and 300, Small), ``fill_store_reload_large``
+       (16 warps, the same latencies)
+   * - DR-81, an atomic and a refill of one line. Warp 0 misses on L and lane 0 of warp 2 runs
+       an amoadd.w on word 0 of L and reloads it, or the amoadd.w comes first and the miss
+       follows while it is in flight. The reload issues right behind the atomic or waits for its
+       response. 48 rounds, the second side delayed by one loop turn more every fourth round
+     - ``atomic_after_miss`` (read and atomic latency 60 and 100), ``atomic_after_miss_mid``
+       (128 and 40, atomic port ready half the time), ``atomic_after_miss_slow`` (300 and 200,
+       ready half the time), ``atomic_after_miss_held`` (100 and 60, ready 3% of the time), on
+       the Small build; ``atomic_after_miss_large``, ``atomic_after_miss_slow_large`` and
+       ``atomic_after_miss_held_large`` (16 warps)
+
+Neither kernel can check that it reaches the window, because fill slots are not probed. Besides the
+retire trace, ``--trace`` prints the AR and last beat of every read, the AW of every write burst,
+and the requests and responses of the atomic port. The figures below were taken on the RTL before
+the fill slots. In the retire trace of ``fill_store_reload`` on the Small build (read latency 128),
+the answers of each refill are written back from 7 to 33 cycles after its last beat. In 27 of the
+48 rounds the store that is finally accepted issues between the first and the last of those answers
+(5, 11 and 11 rounds of the three kinds). The stores of the second kind issue before the last beat,
+are refused for order and are replayed 29 to 32 cycles after it (REPLAY_ORDER reads 24). In every
+round the AW of the store's burst came 0 to 58 cycles after the last answer, so no store left the
+core while the refill still owed answers. No reload returned an old value.
+
+In the harness the L2 performs an atomic when it accepts the request. In the rounds of
+``atomic_after_miss`` with the miss first, the amoadd.w issues between the AR of the refill and
+its last beat in 2 rounds at read latency 60 and 16 at 300, and its request reaches the atomic
+port only after the last beat. In the rounds with the atomic first, warp 0's load issues before
+the atomic's response in 6, 10 and 5 rounds (``atomic_after_miss``, ``atomic_after_miss_slow``
+and ``atomic_after_miss_held``), and the AR of its line follows the response by 2 to 6 cycles.
+Only ``atomic_after_miss_held`` keeps the request waiting at the port long enough for the L2 to
+accept the atomic after the load has issued (4 to 97 cycles after, in 3 rounds), which is the
+order in which an AR sent at once would read the old word.
+
+Both kernels were seen to fail on scratch copies outside the repository: with the expected
+reloaded words changed, and with the reload moved ahead of the store or the atomic, so that it
+returns the old value. Each copy failed in all 48 rounds (``fill_store_reload`` at read latency
+128, ``atomic_after_miss`` at read latency 60).
+
+Fill-slot counterexamples at the L1D ports
+------------------------------------------
+
+The protocol models found three faults of the fill-slot rules (traces Q, R and S of the protocol
+model notes). The L1D unit testbench runs each of them at the L1D's ports, with the read slave in
+its fixed-latency mode. The testbench times a request or a B response from the last beat of a
+refill and fails the phase if the event did not land in the intended cycle, so a change of the
+L1D's timing shows as a failure rather than a case silently left unreached. Data are checked
+against the testbench's versioned memory, and the load after each write must also return exactly
+the word that was written.
+
+The load output queue of the L1D holds three answers. A held writeback port alone would let up
+to three answers leave the slot, so the two slot-order phases first fill the queue with three held
+answers of hits to another line. The slot then keeps its answers until the port is released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Phase
+     - Checks
+   * - Trace Q. Warp 1 misses on line L and the writeback port is held for 10 cycles after L's
+       last beat. Warp 0 presents a store to L in the cycle of the last beat, in the cycle after
+       and in the one after that, one run each. The same three runs with an ``amoswap.w`` in
+       place of the store
+     - ``slot order store +0`` to ``+2``, ``slot order atomic +0`` to ``+2``
+     - The request is presented at the intended offset from the last beat and refused with
+       ``WAIT_ORDER``. The slot frees after the port is released, ``wake_count[WAIT_ORDER]``
+       is raised in the cycle after the slot free, the replay comes after that wake and is
+       accepted, and a load of L after the write's completion returns the written word
+   * - Trace S. Warp 1 loads L twice (a miss and a merge) with no other request in flight. The
+       port is held for 8 cycles from the last beat, and warp 0 presents a store to L in the
+       second cycle after it
+     - ``slot order after the MSHR free``
+     - As for trace Q, and the wake comes after the slot has handed its second answer to the
+       output queue
+   * - Trace R. A store to line C is accepted, then a FENCE, which waits for it. A load miss to
+       line B is accepted after the fence has started. Word 0 of B is changed behind the cache
+       in the cycle of B's AR, after the slave has read the line. The store's B response is
+       placed from 4 cycles before B's last beat to 4 after, one run each
+     - ``fence race -4`` to ``fence race 4``
+     - The miss is accepted after the fence started, and the B response lands at the intended
+       offset. At least one run must invalidate in the cycle of B's last beat. After
+       ``fence_done`` a load of B must miss and return the new word
+   * - Trace R with the fill engine busy. As above, but the output queue is filled with held
+       hit answers and a second line D is loaded twice after the fence starts, so the engine
+       stays on D's answers. The miss to B is presented after D's last beat, and the B response
+       is placed 1 to 4 cycles after B's last beat. The port is released once the fence is done
+     - ``fence race, engine busy, 1`` to ``4``
+     - As above, except that at least one run must invalidate while B's slot has every beat and
+       waits for the fill engine (probed on the slot state)
+
+On the present RTL every phase passes in the unit run (``python3 dv/run_unit.py --unit l1d``) and
+under the second simulator (``make poppy-unit-l1d``). In the slot-order runs the slot frees 11 or
+12 cycles after the last beat and the order wake follows in the next cycle. In the fence runs the
+L1D invalidates one cycle after the B response, so the run at offset -1 is the one that
+invalidates in the cycle of the last beat, and the load after the fence misses. With the engine
+busy, all four runs invalidate while B's slot waits for the engine.
+
+Each phase was seen to fail on a scratch copy outside the repository, with one rule of the L1D
+removed. The copies left out the random and streaming phases, switched the bound checker's
+assertions off and reported every failure rather than stopping at the first. The checker stops
+the full testbench earlier on three of these faults (``a_write_clear_of_slots`` for the first,
+``a_no_install_from_before_inval`` for the last two).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Result
+   * - Stores and atomics refused only while the slot of their line waits for its last beat
+       (``line_busy_o`` of the fill slots limited to slots in the fill state)
+     - ``slot order store +2``, ``slot order atomic +2`` and ``slot order after the MSHR free``
+       fail. The write is accepted at its first presentation while its line still owes held
+       answers, and after the store the load returns the old word. The runs at +0 and +1 are
+       still refused
+   * - Order waiters woken by the MSHR free instead of the slot free
+     - ``slot order store +0`` to ``+2`` and ``slot order atomic +0`` fail, and the copy then
+       stops at its limit of 20 errors. The wake comes one cycle after the last beat (or not at
+       all at +2), the replay is refused again, and the write is never woken, so each drain gives
+       up after 20,000 cycles
+   * - The invalidation left out of the install decision that is made in the cycle of the last
+       beat
+     - ``fence race 0`` fails, where the L1D invalidates in the cycle after the last beat. The
+       slot installs the old word, and the load after the fence hits it
+   * - Stale marks given only to slots whose MSHR is still open
+     - ``fence race, engine busy, 1`` to ``4`` fail, because the waiting slot installs the old
+       word and the load after the fence hits it. The nine runs without the busy engine pass on
+       this copy

@@ -23,3 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/pkg/sct_pkg.sv" -match "*'warp'*"
 
 // The AXI response codes are shared with the testbenches' slave models; the RTL tests bit 1 only.
 lint_off -rule UNUSEDPARAM -file "*/pkg/sct_pkg.sv" -match "*AXI_RESP_*"
+
+// The argument of the half-lane unpack function is reported against sct_fma's own bf16 once the
+// half-lane module is inlined into sct_fma; the two are separate scopes.
+lint_off -rule VARHIDDEN -file "*/fma/sct_fma_half.sv" -match "*'bf16'*"

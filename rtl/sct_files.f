@@ -43,7 +43,9 @@ sched/sct_sched_replay.sv
 sched/sct_sched.sv
 opc/sct_opc_arb.sv
 opc/sct_opc_cu.sv
+opc/sct_opc_read.sv
 opc/sct_opc_stage.sv
+opc/sct_opc_stage_mma.sv
 opc/sct_opc.sv
 alu/sct_alu_div.sv
 alu/sct_alu_warp.sv
@@ -55,6 +57,9 @@ sfu/sct_sfu_table.sv
 sfu/sct_sfu_approx.sv
 sfu/sct_sfu_divsqrt.sv
 sfu/sct_sfu.sv
+mma/sct_mma_round.sv
+mma/sct_mma_dot.sv
+mma/sct_mma.sv
 lsu/sct_lsu_addr.sv
 lsu/sct_lsu_atom.sv
 lsu/sct_lsu_load.sv

@@ -4,7 +4,8 @@ module sct_sched_chk
   import sct_pkg::*;
 #(
     parameter int unsigned PARTITION   = 0,
-    parameter int unsigned DIV_COUNT_W = 2
+    parameter int unsigned DIV_COUNT_W = 2,
+    parameter int unsigned PORTS       = 5   // retirement ports
 ) (
     input logic                                    clk_i,
     input logic                                    rst_ni,
@@ -23,11 +24,11 @@ module sct_sched_chk
     input logic                                    div_start_i,
     input logic          [        DIV_COUNT_W-1:0] div_count_i,
     input logic          [WARPS_PER_PARTITION-1:0] div_wait_i,
-    input logic                                    retire_valid_i [4],
-    input lwarp_id_t                               retire_warp_i  [4],
-    input reg_t                                    retire_rd_i    [4],
-    input logic                                    retire_rd_we_i [4],
-    input retire_class_e                           retire_rclass_i[4],
+    input logic                                    retire_valid_i [PORTS],
+    input lwarp_id_t                               retire_warp_i  [PORTS],
+    input reg_t                                    retire_rd_i    [PORTS],
+    input logic                                    retire_rd_we_i [PORTS],
+    input retire_class_e                           retire_rclass_i[PORTS],
     input logic                                    accept_valid_i,
     input lwarp_id_t                               accept_warp_i,
     input logic                                    refuse_valid_i,
@@ -45,7 +46,6 @@ module sct_sched_chk
 );
 
   localparam int unsigned WARPS = WARPS_PER_PARTITION;
-  localparam int unsigned PORTS = 4;
   localparam int unsigned REGS = 64;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned SFU_CU_CAP = 2;
