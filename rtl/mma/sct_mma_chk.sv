@@ -185,7 +185,7 @@ module sct_mma_chk
   cover property (trap_valid);
 
   c_trap_held :
-  cover property (trap_valid && !wb_ready);
+  cover property (wb_valid && head_trapped && !wb_ready);
 
 endmodule
 

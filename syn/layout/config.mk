@@ -21,6 +21,12 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
 export CORE_UTILIZATION ?= 45
+
+# The collector has over 16,000 ports since the matrix pipe takes three whole rows, and at 45%
+# its die edge is too short to place them, so it is laid out at 30%.
+ifeq ($(UNIT),sct_opc)
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
