@@ -98,7 +98,7 @@ formal-run:
 
 # MUTANT EQUIVALENCE (outside CI)
 # Each entry is <mutant>:<eqy file>; only a finished proof passes.
-EQUIV_JOBS := M24:formal/equiv/sfu.eqy M38:formal/equiv/fma_half.eqy
+EQUIV_JOBS := M24:formal/equiv/sfu.eqy M38:formal/equiv/fma_half.eqy M46:formal/equiv/mma.eqy
 
 equiv:
 	@for job in $(EQUIV_JOBS); do \
