@@ -7,17 +7,17 @@ module fv_mma
     input logic rst_ni,
 
     // PIPE INPUT
-    input  logic       pipe_valid_i,
-    output logic       pipe_ready_o,
-    input  lwarp_id_t  pipe_warp_i,
-    input  uop_t       pipe_uop_i,
-    input  word_t      pipe_pc_i,
-    input  lane_mask_t pipe_mask_i,
-    input  logic       pipe_replay_i,
-    input  logic [7:0] pipe_fcsr_i,
-    input  warp_data_t pipe_a_i,
-    input  warp_data_t pipe_b_i,
-    input  warp_data_t pipe_c_i,
+    input  logic             pipe_valid_i,
+    output logic             pipe_ready_o,
+    input  lwarp_id_t        pipe_warp_i,
+    input  uop_t             pipe_uop_i,
+    input  word_t            pipe_pc_i,
+    input  lane_mask_t       pipe_mask_i,
+    input  logic             pipe_replay_i,
+    input  logic       [7:0] pipe_fcsr_i,
+    input  warp_data_t       pipe_a_i,
+    input  warp_data_t       pipe_b_i,
+    input  warp_data_t       pipe_c_i,
 
     // WRITEBACK
     output logic                wb_valid_o,
@@ -49,13 +49,13 @@ module fv_mma
   sct_trap_if trap ();
   sct_perf_part_if perf ();
   logic held_q;
-  logic reset_seen_q = 1'b0;  // proof only, see below
+  logic reset_seen_q = 1'b0;  // initial value on purpose, see RESET
   logic wb_valid;
 
   // INPUT CONSTRAINT
   // The staging register holds an instruction until the pipe takes it, which is what keeps the
-  // two beats together. The check takes no assumptions, so a valid that was refused is held
-  // here instead, which leaves every input sequence that the contract allows and no other.
+  // two beats together. The check takes no assumptions, so a refused valid is held here
+  // instead. The other fields stay free while it is held, which only widens the check.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) held_q <= 1'b0;
     else held_q <= pipe.valid && !pipe.ready;
@@ -81,7 +81,7 @@ module fv_mma
   // Data and flags are driven while no writeback is offered, so they are compared only
   // under wb.valid.
   assign wb.ready     = wb_ready_i;
-  assign wb_valid      = reset_seen_q && wb.valid;
+  assign wb_valid     = reset_seen_q && wb.valid;
   assign wb_valid_o   = wb_valid;
   assign wb_warp_o    = reset_seen_q ? wb.warp : '0;
   assign wb_rd_o      = reset_seen_q ? wb.rd : '0;
