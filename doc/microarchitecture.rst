@@ -491,11 +491,17 @@ request that arrives in between cannot take it and the replay is not refused aga
   (``a_prt_room_for_load``). A waiter on the table would need a wake from written-back
   requests, because the table can stay full of filled requests after their last MSHR has
   freed.
-- ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
-  count as above.
+- The write tracker has no held count in the L1D. The LSU refuses a store line itself, with
+  ``WAIT_WTRACK`` and without offering it to the L1D, while another warp waits on the tracker or
+  holds a wake of it. Only the line of the woken instruction of a warp that holds such a wake is
+  exempt. A fresh store therefore never takes a tracker entry that was freed for a waiter, and
+  it joins the waiters as the youngest. The test reads registered state only. The tracker does
+  not fill in normal operation, so the rule costs nothing there.
+- ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
-  ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
+  ``WAIT_MSHR`` a hit or a merge). The LSU's own refusal for the write tracker counts as a
+  decision here. The LSU adds such wakes to the next cycle's count of that
   resource, and a unit of ``WAIT_MSHR`` given back stays reserved until then. Without this an
   abort, or a refusal of the replay for another resource, could leave the remaining waiters
   with nothing to wake them.
@@ -509,6 +515,70 @@ request that arrives in between cannot take it and the replay is not refused aga
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
   counted once, as a drop. The checkers assert in every cycle that each of these registered
   counts equals the count taken from the holds, the MSHR states and the queue.
+
+Bound on the wait
+~~~~~~~~~~~~~~~~~
+
+The wait of a refused instruction grows with the L2's latencies, which the core does not bound,
+so we bound it in events of the core: units freed, acceptances and replays. The replay queue and
+its wake-up are not seen at the core's ports, so the bound is given here and not in the interface
+specification. N is the number of warps of the core (8 in the Small build, 32 in the Large
+build), W the number of warps of a partition (8 and 16), and a unit is an allocation unit of
+``WAIT_MSHR`` or an entry of the write tracker.
+
+- Waiters on one resource are woken in the order of their refusals, and a replay refused again
+  joins as the youngest. A waiter is woken at the latest in the cycle in which the units of its
+  resource freed or given back since its refusal, that cycle included, outnumber the waiters
+  older than it. A warp has one waiter, so this is after at most N units.
+- Between its wake and its replay, a woken entry is passed by at most 4 x (W - 1) replays of
+  other warps of its partition (28 in the Small build, 60 in the Large build). The replay pick
+  goes to the warp refused longest ago, and a warp refused before the entry has at most four
+  entries, each of which replays once before the warp is refused again and becomes younger.
+- An entry refused behind is woken in the cycle after the acceptance of the instruction before
+  it.
+- The first request of a woken replay is not refused for the resource it was woken for, because
+  no fresh request can take its unit. The exception is a load whose line waits in the miss
+  queue, which is refused again until the line has its MSHR, at most 16 MSHR frees later. Every
+  other wake moves its instruction on by at least one line, or ends in a refusal for another
+  resource.
+
+An instruction with n lines left is therefore accepted after at most n x N units of its
+resource, with the miss-queue waits of its loads on top. A warp's replay entries are all gone
+after at most L x N units, where L is the number of lines of its unaccepted instructions (up to
+4 x 32 = 128).
+
+While a waiter exists, every entry of its resource is busy or held. The 32 MSHRs therefore free
+at least 32 units in every T_R cycles, and the write tracker at least 48 in every T_W cycles.
+T_R is the longest hold of an MSHR (its AR wait, the read latency and four beats), and T_W that
+of a tracker entry (the AW and W transfers and the write latency). A warp can therefore keep replay
+entries for about L x N x T_R / 32 cycles on loads, or L x N x T_W / 48 on stores, plus a few
+cycles of replay path per line. With L = 128 and T_R = 310 cycles this is about 9,900 cycles in
+the Small build and 39,700 in the Large build, which is why the checkers count events and not
+cycles.
+
+The L1D is to free an MSHR at its last data beat and keep the line in a fill slot until it is
+answered and installed, with 40 fill slots for 32 MSHRs. The bound holds under that rule if the
+L1D keeps two more:
+
+- An MSHR that frees counts as a unit of ``WAIT_MSHR`` only when a fill slot is free for the
+  allocation. One that frees while every fill slot is busy counts when a slot frees. Otherwise a
+  woken load could be refused again for the unit that woke it.
+- Ordering waiters are woken when a fill slot frees, as they are when an MSHR frees. A store to
+  a line is refused until the line's fill slot frees, which comes after its MSHR has freed, and
+  without this nothing may wake the store again.
+
+T_R then gains the wait for a fill slot only while all 40 are busy, which does not happen while
+the answers keep pace with the R channel.
+
+A store refused for ``WAIT_ORDER`` is woken at every MSHR free and is refused again while its
+line still has an MSHR or a queued miss. The line frees within T_R, or after its queue wait, but
+a load that misses the line again between that free and the replay allocates it anew. We give no
+bound for that case.
+
+The scheduler checker asserts the order of the wakes within its partition
+(``a_replay_wake_order``) and the count of replays that pass a woken entry
+(``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
+resource (``a_wake_within_units``).
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
