@@ -367,8 +367,10 @@ module sct_lsu
   logic                        q_adv;
   logic                        q_line_req;
   logic                        q_order_ok;
+  logic                        q_order_go;
   logic                        q_line_go;
   logic                        q_behind;
+  logic                        q_wt_wait;  // a store behind the write tracker's waiters
   logic                        q_take;
 
   // ORDER AT THE LOCAL STEPS
@@ -383,11 +385,12 @@ module sct_lsu
   // because an older refusal is known only once the L1D has decided it.
   assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
   assign q_order_ok = (q_inst_q.seq == next_q[q_inst_q.warp]);
-  assign q_line_go = q_line_req && q_order_ok;
+  assign q_order_go = q_line_req && q_order_ok;
+  assign q_line_go = q_order_go && !q_wt_wait;
   assign q_behind = (q_line_req && !q_order_ok) || (q_valid_q && (q_kind_q == Q_BEHIND));
-  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_order_ok || dmem.req_ready) :
+  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_line_go || dmem.req_ready) :
       (q_kind_q != Q_RETIRE));
-  assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
+  assign q_ref = q_behind || q_wt_wait || (q_line_go && dmem.req_ready && dmem.req_refuse);
   assign q_take = q_line_go && dmem.req_ready && !dmem.req_refuse;
   assign q_acc = q_adv && !q_ref;
   assign q_accept_final = q_acc && q_final_q;
@@ -476,8 +479,10 @@ module sct_lsu
 
   // EVENTS
   wait_res_e refuse_res;
+  wait_res_e res_now;  // resource of a refusal other than behind
 
-  assign refuse_res = q_behind ? WAIT_BEHIND : dmem.req_res;
+  assign res_now = q_wt_wait ? WAIT_WTRACK : dmem.req_res;
+  assign refuse_res = q_behind ? WAIT_BEHIND : res_now;
 
   // WAKE-UP
   // Only the oldest instruction of a warp waits on an L1D resource, so there is one waiter per
@@ -552,7 +557,7 @@ module sct_lsu
     end
     arrive_woken = 1'b0;
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
+      if (res_now == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
     end
   end
 
@@ -575,7 +580,7 @@ module sct_lsu
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_ref) wait_res_q[q_inst_q.warp] <= dmem.req_res;
+    if (res_ref) wait_res_q[q_inst_q.warp] <= res_now;
   end
 
   // WAKES GIVEN BACK
@@ -593,7 +598,7 @@ module sct_lsu
   always_comb begin
     case (woke_res_q[q_inst_q.warp])
       WAIT_MSHR:   req_took = !dmem.req_refuse && dmem.req_alloc;
-      WAIT_WTRACK: req_took = !dmem.req_refuse && (q_dkind_q == DMEM_STORE);
+      WAIT_WTRACK: req_took = !q_wt_wait && !dmem.req_refuse && (q_dkind_q == DMEM_STORE);
       default:     req_took = 1'b1;
     endcase
   end
@@ -601,8 +606,8 @@ module sct_lsu
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       logic decided;
-      decided = q_line_go && dmem.req_ready && (q_inst_q.warp == warp_id_t'(w)) &&
-          (q_inst_q.seq == woke_seq_q[w]);
+      decided = ((q_line_go && dmem.req_ready) || q_wt_wait) &&
+          (q_inst_q.warp == warp_id_t'(w)) && (q_inst_q.seq == woke_seq_q[w]);
       woke_set[w]  = woken[w] && !drop_warp[w];
       woke_end[w]  = woke_q[w] && (decided || drop_entry[w][mem_slot_of(woke_seq_q[w])]);
       give_back[w] = woke_end[w] && !(decided && req_took);
@@ -635,12 +640,28 @@ module sct_lsu
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (woke_set[w]) begin
-        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? dmem.req_res :
+        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? res_now :
             wait_res_q[w];
         woke_seq_q[w] <= next_q[w];
       end
     end
   end
+
+  // WRITE TRACKER ORDER
+  // A store line waits behind every other warp that waits on the tracker or holds a wake of it,
+  // so a fresh store cannot take the entry that woke a waiter. The woken line itself goes on.
+  logic [NUM_WARPS-1:0] wt_claim;
+  logic                 q_wt_holder;
+
+  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wt_claim
+    assign wt_claim[w] = (wait_q[w] && (wait_res_q[w] == WAIT_WTRACK)) ||
+        (woke_q[w] && (woke_res_q[w] == WAIT_WTRACK));
+  end
+
+  assign q_wt_holder = woke_q[q_inst_q.warp] && (woke_res_q[q_inst_q.warp] == WAIT_WTRACK) &&
+      (q_inst_q.seq == woke_seq_q[q_inst_q.warp]);
+  assign q_wt_wait = q_order_go && (q_dkind_q == DMEM_STORE) && !q_wt_holder &&
+      |(wt_claim & ~(NUM_WARPS'(1) << q_inst_q.warp));
 
   // HELD ALLOCATIONS
   // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
@@ -670,7 +691,7 @@ module sct_lsu
 
   assign hold_decided = q_line_go && dmem.req_ready && hold_q[q_inst_q.warp] &&
       (q_inst_q.seq == hold_seq_q[q_inst_q.warp]) && !hold_drop[q_inst_q.warp];
-  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
+  assign hold_arrive = res_ref && arrive_woken && (res_now == WAIT_MSHR) &&
       !hold_wake[q_inst_q.warp] &&
       !(warp_ctl.init_valid && (warp_ctl.init_warp == q_inst_q.warp));
 
