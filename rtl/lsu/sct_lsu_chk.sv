@@ -23,6 +23,16 @@ module sct_lsu_chk
     input logic [NUM_WARPS-1:0] hold,
     input logic [   HELD_W-1:0] held_count,
 
+    // WAKE-UP
+    input logic      [NUM_WARPS-1:0] waiting,
+    input logic      [NUM_WARPS-1:0] woken,
+    input wait_res_e                 wait_res     [NUM_WARPS],
+    input logic      [   WAKE_W-1:0] freed        [NUM_WAIT_RES],
+    input logic                      wait_arrive,
+    input warp_id_t                  wait_warp,
+    input wait_res_e                 wait_arrive_res,
+    input logic                      wt_woken_refused,
+
     // EVENTS AND TRAPS
     input logic       [NUM_PARTITIONS-1:0] refuse_valid,
     input lane_mask_t [NUM_PARTITIONS-1:0] refuse_mask,
@@ -164,6 +174,41 @@ module sct_lsu_chk
   a_held_count :
   assert property (32'(held_count) == $countones(hold))
   else $error("held count %0d with %0d holds", held_count, $countones(hold));
+
+  // WAKE-UP BOUND
+  // Units freed while a warp waits go to the waiters older than it, at most NUM_WARPS - 1, so a
+  // waiter not woken has seen fewer than NUM_WARPS units since its refusal, that cycle included.
+  int unsigned units_q[NUM_WARPS];
+  logic        wake_late;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NUM_WARPS; w++) units_q[w] <= 0;
+    end else begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (wait_arrive && (wait_warp == warp_id_t'(w))) units_q[w] <= 32'(freed[wait_arrive_res]);
+        else if (waiting[w] && (units_q[w] < NUM_WARPS))
+          units_q[w] <= units_q[w] + 32'(freed[wait_res[w]]);
+      end
+    end
+  end
+
+  always_comb begin
+    wake_late = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (waiting[w] && !woken[w] && (units_q[w] + 32'(freed[wait_res[w]]) >= NUM_WARPS))
+        wake_late = 1'b1;
+    end
+  end
+
+  a_wake_within_units :
+  assert property (!wake_late)
+  else $error("a waiter was not woken within %0d units of its resource", NUM_WARPS);
+
+  // No fresh store takes the tracker entry that woke a waiter.
+  a_wt_wake_kept :
+  assert property (!wt_woken_refused)
+  else $error("a woken store was refused again for the write tracker");
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
   // was refused at a local step before anything of it was recorded.
@@ -382,6 +427,15 @@ bind sct_lsu sct_lsu_chk u_chk (
     .req_wstrb       (dmem.req_wstrb),
     .hold            (hold_q),
     .held_count      (held_count_q),
+    .waiting         (waiting),
+    .woken           (woken),
+    .wait_res        (wait_res_q),
+    .freed           (freed),
+    .wait_arrive     (res_ref),
+    .wait_warp       (q_inst_q.warp),
+    .wait_arrive_res (res_now),
+    .wt_woken_refused(q_wt_holder && q_line_go && dmem.req_ready && dmem.req_refuse &&
+                      (dmem.req_res == WAIT_WTRACK)),
     .refuse_valid    (chk_refuse_valid),
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),

@@ -40,6 +40,7 @@ module sct_sched_chk
     input logic                                    pop_i,
     input logic                                    take_new_i,
     input logic                                    take_replay_i,
+    input logic          [WARPS_PER_PARTITION-1:0] wake_i,
     input logic          [WARPS_PER_PARTITION-1:0][MEM_SLOTS-1:0] drop_i,
     input logic          [WARPS_PER_PARTITION-1:0] warp_idle_i
 );
@@ -51,8 +52,7 @@ module sct_sched_chk
   localparam int unsigned SFU_CU_CAP = 2;
   localparam int unsigned LSU_CU_CAP = 3;
   localparam int unsigned DIV_CREDITS = 2;  // divides between issue and the divider start
-  localparam int unsigned REPLAY_WAIT_BOUND = 4096;  // cycles from a refusal to its replay
-  localparam int unsigned WAIT_W = $clog2(REPLAY_WAIT_BOUND + 1);
+  localparam int unsigned PASS_BOUND = MEM_SLOTS * (WARPS - 1);  // replays ahead of a woken entry
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [5:0] reg_index_t;
@@ -90,7 +90,6 @@ module sct_sched_chk
   logic          [  REGS-1:0] mem_reads_q  [ WARPS] [MEM_SLOTS];
   logic          [MEM_SLOTS-1:0] replay_q  [ WARPS];
   lane_mask_t                 replay_mask_q[ WARPS] [MEM_SLOTS];
-  logic          [WAIT_W-1:0] replay_wait_q[ WARPS];
 
   // ISSUE DECODE
   logic          [  REGS-1:0] issue_reads;
@@ -306,7 +305,6 @@ module sct_sched_chk
         replay_q[l] <= '0;
         pending_q[l] <= '0;
         total_q[l] <= '0;
-        replay_wait_q[l] <= '0;
         for (int c = 0; c < 4; c++) class_q[l][c] <= '0;
       end
     end else begin
@@ -358,9 +356,6 @@ module sct_sched_chk
           replay_q[l] <= entries & ~drop_i[l];
         end
 
-        if (replay_any[l] && (drop_i[l] == '0)) replay_wait_q[l] <= replay_wait_q[l] + 1'b1;
-        else replay_wait_q[l] <= '0;
-
         if (init_local[l]) begin
           pending_q[l] <= '0;
           total_q[l] <= '0;
@@ -374,12 +369,107 @@ module sct_sched_chk
     end
   end
 
-  logic replay_stuck;
+  // REPLAY WAKE-UP
+  // Waiters on one resource are woken in refusal order. A woken entry is passed by at most
+  // four replays of each warp refused before it, counted from the later of its wake and the
+  // latest refusal of its own warp, because any refusal makes a warp the youngest.
+  typedef logic [31:0] stamp_t;
+  typedef logic [$clog2(PASS_BOUND + 2)-1:0] pass_t;
+
+  stamp_t                 refusal_count_q;
+  stamp_t                 rwait_stamp_q[WARPS];
+  wait_res_e              rwait_res_q  [WARPS];
+  logic       [WARPS-1:0] rwait_q;  // resource entry without its wake
+  logic       [WARPS-1:0] rwoke_q;  // resource entry woken
+  logic [MEM_SLOTS-1:0] rbehind_q[WARPS];
+  logic       [WARPS-1:0] woken_now;
+  logic       [WARPS-1:0] woken_prev_q;
+  logic       [WARPS-1:0] refused_prev_q;  // the pick of this cycle's issue used the old order
+  pass_t                  passed_q     [WARPS];
+  logic       [WARPS-1:0] arrive_res;
+  logic                   bad_wake_order;
+  logic                   bad_wake;
+  logic                   replay_passed;
+
+  for (genvar l = 0; l < WARPS; l++) begin : g_rwake
+    logic [MEM_SLOT_W-1:0] oldest_slot;
+
+    assign oldest_slot = mem_slot_of(mem_accept_q[l]);
+    assign arrive_res[l] = refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l)) &&
+        (refuse_res_i != WAIT_BEHIND);
+    assign woken_now[l] = replay_q[l][oldest_slot] &&
+        (rbehind_q[l][oldest_slot] || rwoke_q[l]) &&
+        !(issue_valid_i && issue_replay_i && (issue_warp_i == lwarp_id_t'(l)));
+  end
 
   always_comb begin
-    replay_stuck = 1'b0;
+    bad_wake_order = 1'b0;
+    bad_wake = 1'b0;
     for (int l = 0; l < WARPS; l++) begin
-      if (replay_wait_q[l] >= WAIT_W'(REPLAY_WAIT_BOUND)) replay_stuck = 1'b1;
+      if (wake_i[l]) begin
+        wait_res_e res;
+        stamp_t    stamp;
+        res   = arrive_res[l] ? refuse_res_i : rwait_res_q[l];
+        stamp = arrive_res[l] ? refusal_count_q : rwait_stamp_q[l];
+        if (!arrive_res[l] && !rwait_q[l]) bad_wake = 1'b1;
+        for (int v = 0; v < WARPS; v++) begin
+          if ((v != l) && rwait_q[v] && !wake_i[v] && (rwait_res_q[v] == res) &&
+              (rwait_stamp_q[v] < stamp))
+            bad_wake_order = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      refusal_count_q <= '0;
+      rwait_q <= '0;
+      rwoke_q <= '0;
+      woken_prev_q <= '0;
+      refused_prev_q <= '0;
+      for (int l = 0; l < WARPS; l++) begin
+        passed_q[l] <= '0;
+        rwait_stamp_q[l] <= '0;
+        rwait_res_q[l] <= WAIT_MSHR;
+        rbehind_q[l] <= '0;
+      end
+    end else begin
+      if (refuse_valid_i) refusal_count_q <= refusal_count_q + 1'b1;
+      woken_prev_q <= woken_now;
+      for (int l = 0; l < WARPS; l++) begin
+        if (arrive_res[l]) begin
+          rwait_q[l] <= !wake_i[l];
+          rwoke_q[l] <= wake_i[l];
+          rwait_stamp_q[l] <= refusal_count_q;
+          rwait_res_q[l] <= refuse_res_i;
+        end else if (wake_i[l]) begin
+          rwait_q[l] <= 1'b0;
+          rwoke_q[l] <= 1'b1;
+        end
+        if ((issue_valid_i && issue_replay_i && (issue_warp_i == lwarp_id_t'(l))) ||
+            (drop_i[l] != '0) || init_local[l]) begin
+          rwait_q[l] <= 1'b0;
+          rwoke_q[l] <= 1'b0;
+        end
+        if (refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l)))
+          rbehind_q[l][mem_slot_of(refuse_seq_i)] <= (refuse_res_i == WAIT_BEHIND);
+
+        refused_prev_q[l] <= refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l));
+        if (!woken_prev_q[l] || refused_prev_q[l] ||
+            (refuse_valid_i && (refuse_warp_i == lwarp_id_t'(l))))
+          passed_q[l] <= '0;
+        else if (issue_valid_i && issue_replay_i && (issue_warp_i != lwarp_id_t'(l)) &&
+                 (passed_q[l] <= pass_t'(PASS_BOUND)))
+          passed_q[l] <= passed_q[l] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_passed = 1'b0;
+    for (int l = 0; l < WARPS; l++) begin
+      if (passed_q[l] > pass_t'(PASS_BOUND)) replay_passed = 1'b1;
     end
   end
 
@@ -529,9 +619,17 @@ module sct_sched_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_trap)
   else $error("trap reported with older instructions in flight");
 
-  a_replay_woken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !replay_stuck)
-  else $error("replay entry waited more than %0d cycles", REPLAY_WAIT_BOUND);
+  a_replay_wake_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_wake_order)
+  else $error("a waiter was woken ahead of an older waiter on the same resource");
+
+  a_replay_wake_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bad_wake)
+  else $error("wake-up for a warp with no entry waiting on a resource");
+
+  a_replay_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !replay_passed)
+  else $error("a woken replay entry was passed by more than %0d other replays", PASS_BOUND);
 
   a_one_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_new_i && take_replay_i))
@@ -632,6 +730,7 @@ bind sct_sched sct_sched_chk #(
     .pop_i          (ibuf.pop),
     .take_new_i     (take_new),
     .take_replay_i  (take_replay),
+    .wake_i         (lsu_evt.wake),
     .drop_i         (rq_drop),
     .warp_idle_i    (warp_idle_o)
 );

@@ -358,6 +358,9 @@ module tb_sched;
   logic       [     7:0] e_ret_fcsr        [RETIRE_SLOTS];
   logic       [     4:0] e_ret_flags       [RETIRE_SLOTS];
   bit                    e_wait            [       WARPS];  // refused on a resource, not woken
+  wait_res_e             e_wait_res        [       WARPS];
+  int                    e_wait_stamp      [       WARPS];  // order of the resource refusals
+  int                    e_stamp_count;
 
   // Divide queue and divider of the ALU
   int                    e_div_warp        [           $];
@@ -921,6 +924,8 @@ module tb_sched;
             refuse_mask &= ~(refuse_mask & -refuse_mask);
           if (!behind) begin
             e_wait[w] = 1;
+            e_wait_res[w] = refuse_res;
+            e_wait_stamp[w] = e_stamp_count++;
             if (at_once != 0) begin
               wake[w] = 1'b1;
               e_wait[w] = 0;
@@ -950,11 +955,27 @@ module tb_sched;
     lsu_evt.refuse_mask   <= refuse_mask;
     lsu_evt.refuse_res    <= refuse_res;
     lsu_evt.refuse_seq    <= mem_seq_t'(refuse_seq);
-    // Wake-ups of waiting refusals, at the earliest together with the refusal
+    // Wake-ups of waiting refusals, at the earliest together with the refusal. A waiter
+    // dropped in this cycle takes no wake.
+    for (int w = 0; w < WARPS; w++) begin
+      if (lsu_evt.drop[w] != '0) e_wait[w] = 0;
+    end
     for (int w = 0; w < WARPS; w++) begin
       if (e_wait[w] && (forced_wake[w] || (knob_auto_wake && chance(knob_wake_pct)))) begin
         wake[w] = 1'b1;
         e_wait[w] = 0;
+      end
+    end
+    // Waiters on one resource are woken in refusal order, so a wake takes the older ones along.
+    for (int w = 0; w < WARPS; w++) begin
+      if (wake[w]) begin
+        for (int v = 0; v < WARPS; v++) begin
+          if (e_wait[v] && (e_wait_res[v] == e_wait_res[w]) &&
+              (e_wait_stamp[v] < e_wait_stamp[w])) begin
+            wake[v] = 1'b1;
+            e_wait[v] = 0;
+          end
+        end
       end
     end
     lsu_evt.wake <= wake;
@@ -1351,9 +1372,9 @@ module tb_sched;
     expect_true(replays_before == 0 && replay_count[2] == 1, "waiting refusal must wake");
   endtask
 
-  // Four waiters on one resource: each wake-up wakes its own warp only.
+  // Four waiters on one resource, woken in refusal order: each wake-up wakes its own warp only.
   task automatic phase_wake_order();
-    int order[4] = '{2, 0, 3, 1};
+    int order[4] = '{0, 1, 2, 3};
     int replays_before;
     start_phase("wake-up of one warp", 32'h5eed_0006, 1'b0);
     set_knobs_default();
@@ -1371,6 +1392,7 @@ module tb_sched;
     launch(0);
     launch(2);
     repeat (30) @(posedge clk);
+    order.sort with (e_wait_stamp[item]);
     replays_before = stat_replay;
     for (int i = 0; i < 4; i++) begin
       forced_wake[order[i]] = 1;
