@@ -530,10 +530,13 @@ build), W the number of warps of a partition (8 and 16), and a unit is an alloca
   joins as the youngest. A waiter is woken at the latest in the cycle in which the units of its
   resource freed or given back since its refusal, that cycle included, outnumber the waiters
   older than it. A warp has one waiter, so this is after at most N units.
-- Between its wake and its replay, a woken entry is passed by at most 4 x (W - 1) replays of
-  other warps of its partition (28 in the Small build, 60 in the Large build). The replay pick
-  goes to the warp refused longest ago, and a warp refused before the entry has at most four
-  entries, each of which replays once before the warp is refused again and becomes younger.
+- A woken entry is passed by at most 4 x (W - 1) replays of other warps of its partition (28 in
+  the Small build, 60 in the Large build), counted from the later of its wake and the latest
+  refusal of its own warp. The replay pick goes to the warp whose latest refusal is oldest, and
+  a warp refused before that point has at most four entries, each of which replays once before
+  the warp is refused again and becomes younger. The entry's own warp can be refused at most
+  three more times while the entry waits (its younger instructions, refused behind it), so at
+  most 16 x (W - 1) replays pass it in all.
 - An entry refused behind is woken in the cycle after the acceptance of the instruction before
   it.
 - The first request of a woken replay is not refused for the resource it was woken for, because

@@ -488,16 +488,14 @@ lines, the LSU writes back another instruction within two cycles of the trap for
 traps of ``retire_check`` and 7 of the 8 of ``retire_check_refused`` on the Small build, and for
 22 and 20 of the 22 on the Large build.
 
-The latencies are held below what the scheduler checker allows. Its assertion
-``a_replay_woken`` fails when a replay entry waits more than 4,096 cycles. It did so at read
-latency 300 in ``mshr_churn`` on both builds (Large then with two lanes a line), with 16 storing
-warps a CTA at write latency 300 in ``store_burst_large``, and at write latency 600 in
-``store_burst_slow`` on the Large build. In the retire trace of ``mshr_churn`` every waiting
-warp progressed, a gather by one line a wake, so an instruction refused behind a 32-line gather
-waited for all of it. The specification gives no bound on that wait. The test list keeps these
-settings as ``mshr_churn_long`` and ``mshr_churn_long_large`` (read latency 300),
-``store_burst_wide_large`` (16 warps a CTA, write latency 300) and ``store_burst_slow_long``
-(Large, write latency 600). They fail at that assertion and are in the known issues.
+Longer latencies are run as ``mshr_churn_long`` and ``mshr_churn_long_large`` (read latency
+300), ``store_burst_wide_large`` (16 storing warps a CTA, write latency 300) and
+``store_burst_slow_long`` (Large, write latency 600). A warp then keeps replay entries for
+several thousand cycles, because a gather or a scattered store moves on by one line a wake and
+every waiter gets one wake in turn. The checkers hold these runs to the bound of the
+microarchitecture notes (Refusal, replay and wake-up, Bound on the wait), which counts units
+freed and replays rather than cycles (``a_wake_within_units``, ``a_wt_wake_kept``,
+``a_replay_wake_order`` and ``a_replay_passed``).
 
 Each kernel was seen to fail when a copy of the harness's AXI slave flipped one byte of a write
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered
