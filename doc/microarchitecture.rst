@@ -553,9 +553,9 @@ after at most L x N units, where L is the number of lines of its unaccepted inst
 While a waiter exists, every entry of its resource is busy or held. The 32 MSHRs therefore free
 at least 32 units in every T_R cycles, and the write tracker at least 48 in every T_W cycles.
 T_R is the longest hold of an MSHR (its AR wait, the read latency and four beats), and T_W that
-of a tracker entry (the AW and W transfers and the write latency). A warp can therefore keep replay
-entries for about L x N x T_R / 32 cycles on loads, or L x N x T_W / 48 on stores, plus a few
-cycles of replay path per line. With L = 128 and T_R = 310 cycles this is about 9,900 cycles in
+of a tracker entry (the AW and W transfers and the write latency). A warp can therefore keep
+replay entries for about L x N x T_R / 32 cycles on loads, or L x N x T_W / 48 on stores, plus a
+few cycles of replay path per line. With L = 128 and T_R = 310 cycles this is about 9,900 cycles in
 the Small build and 39,700 in the Large build, which is why the checkers count events and not
 cycles.
 
@@ -581,7 +581,8 @@ bound for that case.
 The scheduler checker asserts the order of the wakes within its partition
 (``a_replay_wake_order``) and the count of replays that pass a woken entry
 (``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
-resource (``a_wake_within_units``).
+resource (``a_wake_within_units``), and that the first request of a woken store is not refused
+for the write tracker (``a_wt_wake_kept``).
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
