@@ -497,6 +497,15 @@ microarchitecture notes (Refusal, replay and wake-up, Bound on the wait), which 
 freed and replays rather than cycles (``a_wake_within_units``, ``a_wt_wake_kept``,
 ``a_replay_wake_order`` and ``a_replay_passed``).
 
+On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
+``store_burst``, ``store_burst_slow`` and ``abort_wake`` when the LSU no longer refused fresh
+stores behind the write tracker's waiters, ``a_replay_wake_order`` fired in ``mshr_churn`` and
+``store_burst`` when the LSU woke the youngest waiter first, and ``a_wake_within_units`` fired in
+both when the LSU woke one waiter fewer than the units freed. A replay pick by lowest warp index
+passed ``mshr_churn``, ``mshr_churn_long``, ``store_burst`` and ``retire_check_refused``, so
+``a_replay_passed`` was not seen to fire, and that fault is caught by the scheduler's unit
+testbench alone.
+
 Each kernel was seen to fail when a copy of the harness's AXI slave flipped one byte of a write
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered
 line (``mshr_churn``), and when one of its own expectations (a trap cause, REPLAY_WTRACK or a
