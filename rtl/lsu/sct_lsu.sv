@@ -640,8 +640,7 @@ module sct_lsu
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (woke_set[w]) begin
-        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? res_now :
-            wait_res_q[w];
+        woke_res_q[w] <= (res_ref && (q_inst_q.warp == warp_id_t'(w))) ? res_now : wait_res_q[w];
         woke_seq_q[w] <= next_q[w];
       end
     end

@@ -26,12 +26,14 @@ module sct_lsu_chk
     // WAKE-UP
     input logic      [NUM_WARPS-1:0] waiting,
     input logic      [NUM_WARPS-1:0] woken,
-    input wait_res_e                 wait_res     [NUM_WARPS],
-    input logic      [   WAKE_W-1:0] freed        [NUM_WAIT_RES],
+    input wait_res_e                 wait_res       [   NUM_WARPS],
+    input logic      [   WAKE_W-1:0] freed          [NUM_WAIT_RES],
     input logic                      wait_arrive,
     input warp_id_t                  wait_warp,
     input wait_res_e                 wait_arrive_res,
-    input logic                      wt_woken_refused,
+    input logic                      wt_holder,
+    input logic                      req_refuse,
+    input wait_res_e                 req_res,
 
     // EVENTS AND TRAPS
     input logic       [NUM_PARTITIONS-1:0] refuse_valid,
@@ -178,7 +180,7 @@ module sct_lsu_chk
   // WAKE-UP BOUND
   // Units freed while a warp waits go to the waiters older than it, at most NUM_WARPS - 1, so a
   // waiter not woken has seen fewer than NUM_WARPS units since its refusal, that cycle included.
-  int unsigned units_q[NUM_WARPS];
+  int unsigned units_q   [NUM_WARPS];
   logic        wake_late;
 
   always_ff @(posedge clk_i) begin
@@ -207,7 +209,7 @@ module sct_lsu_chk
 
   // No fresh store takes the tracker entry that woke a waiter.
   a_wt_wake_kept :
-  assert property (!wt_woken_refused)
+  assert property (!(wt_holder && req_valid && req_ready && req_refuse && (req_res == WAIT_WTRACK)))
   else $error("a woken store was refused again for the write tracker");
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
@@ -434,8 +436,9 @@ bind sct_lsu sct_lsu_chk u_chk (
     .wait_arrive     (res_ref),
     .wait_warp       (q_inst_q.warp),
     .wait_arrive_res (res_now),
-    .wt_woken_refused(q_wt_holder && q_line_go && dmem.req_ready && dmem.req_refuse &&
-                      (dmem.req_res == WAIT_WTRACK)),
+    .wt_holder       (q_wt_holder),
+    .req_refuse      (dmem.req_refuse),
+    .req_res         (dmem.req_res),
     .refuse_valid    (chk_refuse_valid),
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),

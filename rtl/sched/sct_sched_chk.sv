@@ -376,20 +376,20 @@ module sct_sched_chk
   typedef logic [31:0] stamp_t;
   typedef logic [$clog2(PASS_BOUND + 2)-1:0] pass_t;
 
-  stamp_t                 refusal_count_q;
-  stamp_t                 rwait_stamp_q[WARPS];
-  wait_res_e              rwait_res_q  [WARPS];
-  logic       [WARPS-1:0] rwait_q;  // resource entry without its wake
-  logic       [WARPS-1:0] rwoke_q;  // resource entry woken
+  stamp_t refusal_count_q;
+  stamp_t rwait_stamp_q[WARPS];
+  wait_res_e rwait_res_q[WARPS];
+  logic [WARPS-1:0] rwait_q;  // resource entry without its wake
+  logic [WARPS-1:0] rwoke_q;  // resource entry woken
   logic [MEM_SLOTS-1:0] rbehind_q[WARPS];
-  logic       [WARPS-1:0] woken_now;
-  logic       [WARPS-1:0] woken_prev_q;
-  logic       [WARPS-1:0] refused_prev_q;  // the pick of this cycle's issue used the old order
-  pass_t                  passed_q     [WARPS];
-  logic       [WARPS-1:0] arrive_res;
-  logic                   bad_wake_order;
-  logic                   bad_wake;
-  logic                   replay_passed;
+  logic [WARPS-1:0] woken_now;
+  logic [WARPS-1:0] woken_prev_q;
+  logic [WARPS-1:0] refused_prev_q;  // the pick of this cycle's issue used the old order
+  pass_t passed_q[WARPS];
+  logic [WARPS-1:0] arrive_res;
+  logic bad_wake_order;
+  logic bad_wake;
+  logic replay_passed;
 
   for (genvar l = 0; l < WARPS; l++) begin : g_rwake
     logic [MEM_SLOT_W-1:0] oldest_slot;
