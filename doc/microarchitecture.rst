@@ -465,9 +465,9 @@ Refusal, replay and wake-up
 Held resources
 ~~~~~~~~~~~~~~
 
-A miss-queue slot or allocation that wakes a waiter is held for that waiter's replay, so a
-fresh request that arrives in between cannot take it and the replay is not refused again for
-it. An allocation is a free MSHR together with a free fill slot.
+A miss-queue slot, allocation or write tracker entry that wakes a waiter is held for that
+waiter's replay, so a fresh request that arrives in between cannot take it and the replay is not
+refused again for it. An allocation is a free MSHR together with a free fill slot.
 
 - The allocation units of ``WAIT_MSHR`` are the free miss-queue slots, plus, while the miss
   queue is empty, the lesser of the free MSHRs and the free fill slots. A free that raises that
@@ -498,18 +498,21 @@ it. An allocation is a free MSHR together with a free fill slot.
   (``a_prt_room_for_load``). A waiter on the table would need a wake from written-back
   requests, because the table can stay full of filled requests after their MSHRs and
   slots have freed.
-- The write tracker has no held count in the L1D. The LSU refuses a store line itself, with
-  ``WAIT_WTRACK`` and without offering it to the L1D, while another warp waits on the tracker or
-  holds a wake of it. Only the line of the woken instruction of a warp that holds such a wake is
-  exempt. A fresh store therefore never takes a tracker entry that was freed for a waiter, and
-  it joins the waiters as the youngest. The test reads registered state only. The tracker does
-  not fill in normal operation, so the rule costs nothing there.
+- The write tracker entries are held in the same way. ``wake_count[WAIT_WTRACK]`` counts the
+  entries freed, every warp woken by them holds one entry, and the LSU sends the number of these
+  holds on ``wt_held_count``. A store line that matches a tracker hold carries ``req_wt_held``
+  and takes an entry if one is free. Any other store line takes one only if the free entries
+  exceed ``wt_held_count`` and ``wake_count[WAIT_WTRACK]`` together, and is refused with
+  ``WAIT_WTRACK`` otherwise. Fresh stores therefore keep every free entry beyond the held ones,
+  and the tracker is not left idle behind a single waiter.
+- A tracker hold, like an MSHR hold, ends with the decision on the first request of the replay.
+  A store of two lines holds an entry for its first line only, and its second line is treated
+  as a fresh one.
 - ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
-  ``WAIT_MSHR`` a hit or a merge). The LSU's own refusal for the write tracker counts as a
-  decision here. The LSU adds such wakes to the next cycle's count of that
-  resource, and a unit of ``WAIT_MSHR`` given back stays reserved until then. Without this an
+  ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
+  resource, and a unit of ``WAIT_MSHR`` or a tracker entry given back stays reserved until then. Without this an
   abort, or a refusal of the replay for another resource, could leave the remaining waiters
   with nothing to wake them.
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
@@ -549,7 +552,7 @@ build), W the number of warps of a partition (8 and 16), and a unit is an alloca
   it.
 - The first request of a woken replay is not refused for the resource it was woken for, because
   no fresh request can take its unit. The exception is a load whose line waits in the miss
-  queue, which is refused again until the line has its MSHR, at most 16 MSHR frees later. Every
+  queue, which is refused again until the line has its MSHR, at most 16 allocations later. Every
   other wake moves its instruction on by at least one line, or ends in a refusal for another
   resource.
 
@@ -567,30 +570,33 @@ few cycles of replay path per line. With L = 128 and T_R = 310 cycles this is ab
 the Small build and 39,700 in the Large build, which is why the checkers count events and not
 cycles.
 
-The L1D is to free an MSHR at its last data beat and keep the line in a fill slot until it is
-answered and installed, with 40 fill slots for 32 MSHRs. The bound holds under that rule if the
-L1D keeps two more:
+The L1D frees an MSHR at its last data beat and keeps the line in a fill slot until it is
+answered and installed, with 40 fill slots for 32 MSHRs. The bound holds because of two more
+rules of the L1D:
 
 - An MSHR that frees counts as a unit of ``WAIT_MSHR`` only when a fill slot is free for the
   allocation. One that frees while every fill slot is busy counts when a slot frees. Otherwise a
   woken load could be refused again for the unit that woke it.
-- Ordering waiters are woken when a fill slot frees, as they are when an MSHR frees. A store to
-  a line is refused until the line's fill slot frees, which comes after its MSHR has freed, and
-  without this nothing may wake the store again.
+- Ordering waiters are woken when a fill slot frees. An MSHR free wakes none of them, because a
+  store to a line is refused until the line's fill slot frees, which comes after its MSHR has
+  freed.
 
 T_R then gains the wait for a fill slot only while all 40 are busy, which does not happen while
 the answers keep pace with the R channel.
 
-A store refused for ``WAIT_ORDER`` is woken at every MSHR free and is refused again while its
-line still has an MSHR or a queued miss. The line frees within T_R, or after its queue wait, but
-a load that misses the line again between that free and the replay allocates it anew. We give no
-bound for that case.
+A store refused for ``WAIT_ORDER`` is woken at every fill slot free and is refused again while
+its line still has a fill slot or a queued miss. The line frees within T_R, or after its queue
+wait, but a load that misses the line again between that free and the replay allocates it anew.
+Two warps that spin on a lock line with a load and a FENCE on every pass can do this to the
+store that releases the lock on every pass. We give no bound for that case.
 
 The scheduler checker asserts the order of the wakes within its partition
 (``a_replay_wake_order``) and the count of replays that pass a woken entry
 (``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
 resource (``a_wake_within_units``), and that the first request of a woken store is not refused
-for the write tracker (``a_wt_wake_kept``).
+for the write tracker (``a_wt_wake_kept``). The L1D checker keeps its own count of busy tracker
+entries and asserts that no store is refused for the tracker while the free entries exceed the
+held and reported ones (``a_wt_fresh_room``).
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -669,7 +675,8 @@ LSU and L1D (``sct_dmem_if``)
   The L1D decides in the cycle it raises ``req_ready``: accepted, or refused with
   ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle. A
   refusal, by the L1D or by the LSU's order check, is registered and reaches it one cycle later.
-- Each request carries ``req_held`` when it matches a hold (see Held resources).
+- Each request carries ``req_held`` when it matches an MSHR hold and ``req_wt_held`` when it
+  matches a tracker hold (see Held resources).
 - Load responses carry the whole line with the LSU's tag (64 tags) and a per-beat error mask.
   The LSU keeps each lane's offset in a 64 x 256 RAM and extracts and extends the data.
 - The LSU builds a store's line image and strobes, the highest lane winning a shared byte. The
