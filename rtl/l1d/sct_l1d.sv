@@ -83,7 +83,8 @@ module sct_l1d
   logic                       unit_freed;
   logic                       slot_freed;
   logic                       wt_alloc;
-  logic                       wt_full;
+  logic [$clog2(WTRACK_ENTRIES):0] wt_free;
+  logic                       wt_ok;
   logic                       wt_room;
   logic                       wt_freed;
   logic                       aq_alloc;
@@ -97,6 +98,13 @@ module sct_l1d
   logic [HELD_W:0]   reserved;
 
   assign reserved = (HELD_W + 1)'(dmem.held_count) + (HELD_W + 1)'(dmem.wake_count[WAIT_MSHR]);
+
+  // Tracker entries are kept for woken stores in the same way.
+  logic [HELD_W:0] wt_reserved;
+
+  assign wt_reserved = (HELD_W + 1)'(dmem.wt_held_count) +
+      (HELD_W + 1)'(dmem.wake_count[WAIT_WTRACK]);
+  assign wt_ok = dmem.req_wt_held ? (wt_free != '0) : (32'(wt_free) > 32'(wt_reserved));
 
   sct_l1d_miss u_miss (
       .clk_i              (clk_i),
@@ -148,7 +156,7 @@ module sct_l1d
       .alloc_last_i (dmem.req_last),
       .alloc_gen_i  (dmem.req_gen),
       .alloc_pc_i   (dmem.req_pc),
-      .full_o       (wt_full),
+      .free_o       (wt_free),
       .wbuf_room_o  (wt_room),
       .lookup_line_i(hold_line),
       .lookup_hit_o (wr_hit),
@@ -328,7 +336,7 @@ module sct_l1d
         dmem.req_ready  = 1'b1;
         dmem.req_refuse = 1'b1;
         dmem.req_res    = WAIT_ORDER;
-      end else if (is_store && wt_full) begin
+      end else if (is_store && !wt_ok) begin
         dmem.req_ready  = 1'b1;
         dmem.req_refuse = 1'b1;
         dmem.req_res    = WAIT_WTRACK;

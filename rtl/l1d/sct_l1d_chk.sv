@@ -5,7 +5,8 @@ module sct_l1d_chk
   import sct_mem_pkg::*;
 #(
     parameter int unsigned MSHRS = NUM_MSHR,
-    parameter int unsigned SLOTS = NUM_MSHR + 8
+    parameter int unsigned SLOTS = NUM_MSHR + 8,
+    parameter int unsigned WTRACK_ENTRIES = 48
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -88,8 +89,13 @@ module sct_l1d_chk
     input logic [       LINE_W-1:0] req_line,
 
     // WRITE TRACKER AND ATOMIC QUEUE
-    input logic wt_alloc,
-    input logic wt_full,
+    input logic                    wt_alloc,
+    input logic                    wt_full,
+    input logic                    wt_freed,
+    input logic                    wt_refuse,       // a store refused for the tracker
+    input logic                    req_wt_held,
+    input logic       [HELD_W-1:0] wt_held_count,
+    input logic       [WAKE_W-1:0] wt_wake_count,
     input logic aq_alloc,
     input logic aq_full,
 
@@ -246,6 +252,22 @@ module sct_l1d_chk
   // TRACKER AND QUEUE
   a_wt_room :
   assert property (wt_alloc |-> !wt_full);
+
+  // Busy tracker entries, counted apart from the tracker
+  int unsigned wt_busy_q;
+  int unsigned wt_spare;  // free entries beyond those held for woken stores
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) wt_busy_q <= 0;
+    else wt_busy_q <= wt_busy_q + 32'(wt_alloc) - 32'(wt_freed);
+  end
+
+  assign wt_spare = WTRACK_ENTRIES - wt_busy_q;
+
+  a_wt_fresh_room :
+  assert property (wt_refuse |-> (req_wt_held ? (wt_spare == 0) :
+      (wt_spare <= 32'(wt_held_count) + 32'(wt_wake_count))))
+  else $error("a store was refused for the tracker with %0d entries free", wt_spare);
   a_aq_room :
   assert property (aq_alloc |-> !aq_full);
 
@@ -379,7 +401,9 @@ module sct_l1d_chk
 
 endmodule
 
-bind sct_l1d sct_l1d_chk u_chk (
+bind sct_l1d sct_l1d_chk #(
+    .WTRACK_ENTRIES(WTRACK_ENTRIES)
+) u_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .ar_valid      (axi.ar_valid),
@@ -450,7 +474,13 @@ bind sct_l1d sct_l1d_chk u_chk (
     .install_slot  (u_miss.u_fill.fe_slot_q),
     .req_line      (dmem.req_line),
     .wt_alloc      (wt_alloc),
-    .wt_full       (wt_full),
+    .wt_full       (wt_free == '0),
+    .wt_freed      (wt_freed),
+    .wt_refuse     (dmem.req_valid && dmem.req_ready && dmem.req_refuse &&
+        (dmem.req_res == WAIT_WTRACK)),
+    .req_wt_held   (dmem.req_wt_held),
+    .wt_held_count (dmem.wt_held_count),
+    .wt_wake_count (dmem.wake_count[WAIT_WTRACK]),
     .aq_alloc      (aq_alloc),
     .aq_full       (aq_full),
     .fence_start   (fence_start),

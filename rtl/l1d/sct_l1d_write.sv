@@ -20,7 +20,7 @@ module sct_l1d_write
     input  logic                        alloc_last_i,
     input  gen_t                        alloc_gen_i,
     input  word_t                       alloc_pc_i,
-    output logic                        full_o,         // no tracker entry
+    output logic [    $clog2(ENTRIES):0] free_o,         // free tracker entries
     output logic                        wbuf_room_o,    // room for the burst of alloc_wstrb_i
 
     // LINE LOOKUP
@@ -108,7 +108,7 @@ module sct_l1d_write
     burst_len = burst_lastb - burst_first;
   end
 
-  assign full_o = (count_q == (IDX_W + 1)'(ENTRIES));
+  assign free_o = (IDX_W + 1)'(ENTRIES) - count_q;
   assign wbuf_room_o = ({1'b0, wb_count_q} + (WB_W + 2)'(burst_len) + (WB_W + 2)'(1)) <=
       (WB_W + 2)'(WBUF_BEATS);
 

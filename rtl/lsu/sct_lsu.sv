@@ -285,7 +285,6 @@ module sct_lsu
   logic                     q_line_req;
   logic                     q_order_ok;
   logic                     q_line_go;
-  logic                     q_wt_wait;
   logic                     q_behind;
   logic                     q_take;
   logic                     local_q_req;
@@ -296,9 +295,8 @@ module sct_lsu
 
   // EVENTS
   wait_res_e refuse_res;
-  wait_res_e res_now;
 
-  assign refuse_res = q_behind ? WAIT_BEHIND : res_now;
+  assign refuse_res = q_behind ? WAIT_BEHIND : dmem.req_res;
 
   // ORDER, WAKE-UPS AND HELD ALLOCATIONS
   logic [NUM_WARPS-1:0] wake_q;
@@ -316,14 +314,11 @@ module sct_lsu
       .req_warp_i  (q_inst_q.warp),
       .req_seq_i   (q_inst_q.seq),
       .req_kind_i  (q_dkind_q),
-      .req_line_i  (q_line_req),
       .req_go_i    (q_line_go),
       .refuse_i    (q_ref),
       .behind_i    (q_behind),
       .accept_i    (q_accept_final),
       .order_ok_o  (q_order_ok),
-      .wt_wait_o   (q_wt_wait),
-      .res_o       (res_now),
       .wake_o      (wake_q),
       .dmem        (dmem)
   );
@@ -587,7 +582,6 @@ module sct_lsu
       .load_lanes_i  (move_lanes),
       .tag_i         (lt_idx),
       .order_ok_i    (q_order_ok),
-      .wt_wait_i     (q_wt_wait),
       .free_o        (q_free),
       .kind_o        (q_kind_q),
       .final_o       (q_final_q),

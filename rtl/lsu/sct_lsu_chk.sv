@@ -32,6 +32,8 @@ module sct_lsu_chk
     input warp_id_t                  wait_warp,
     input wait_res_e                 wait_arrive_res,
     input logic                      wt_holder,
+    input logic      [NUM_WARPS-1:0] wt_hold,
+    input logic      [   HELD_W-1:0] wt_held_count,
     input logic                      req_refuse,
     input wait_res_e                 req_res,
 
@@ -176,6 +178,9 @@ module sct_lsu_chk
   a_held_count :
   assert property (32'(held_count) == $countones(hold))
   else $error("held count %0d with %0d holds", held_count, $countones(hold));
+  a_wt_held_count :
+  assert property (32'(wt_held_count) == $countones(wt_hold))
+  else $error("tracker held count %0d with %0d holds", wt_held_count, $countones(wt_hold));
 
   // WAKE-UP BOUND
   // Units freed while a warp waits go to the waiters older than it, at most NUM_WARPS - 1, so a
@@ -439,8 +444,10 @@ bind sct_lsu sct_lsu_chk u_chk (
     .freed           (u_order.freed),
     .wait_arrive     (u_order.res_ref),
     .wait_warp       (q_inst_q.warp),
-    .wait_arrive_res (u_order.res_now),
-    .wt_holder       (u_order.wt_holder),
+    .wait_arrive_res (dmem.req_res),
+    .wt_holder       (dmem.req_wt_held),
+    .wt_hold         (u_order.wt_hold_q),
+    .wt_held_count   (u_order.wt_held_count_q),
     .req_refuse      (dmem.req_refuse),
     .req_res         (dmem.req_res),
     .refuse_valid    (chk_refuse_valid),

@@ -37,7 +37,6 @@ module sct_lsu_line
 
     // STAGED REQUEST
     input  logic                     order_ok_i,     // the warp's oldest unaccepted instruction
-    input  logic                     wt_wait_i,      // a store behind the write tracker's waiters
     output logic                     free_o,
     output q_kind_e                  kind_o,
     output logic                     final_o,
@@ -155,11 +154,11 @@ module sct_lsu_line
 
   // REQUEST OUTCOME
   assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
-  assign q_line_go = q_line_req && order_ok_i && !wt_wait_i;
+  assign q_line_go = q_line_req && order_ok_i;
   assign q_behind = (q_line_req && !order_ok_i) || (q_valid_q && (q_kind_q == Q_BEHIND));
-  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!q_line_go || dmem.req_ready) :
+  assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!order_ok_i || dmem.req_ready) :
       (q_kind_q != Q_RETIRE));
-  assign q_ref = q_behind || wt_wait_i || (q_line_go && dmem.req_ready && dmem.req_refuse);
+  assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
   assign q_acc = q_adv && !q_ref;
   assign q_valid_d = load_i || (q_valid_q && !q_adv);
   assign q_retire_req = q_valid_q && (q_kind_q == Q_RETIRE);

@@ -22,14 +22,11 @@ module sct_lsu_order
     input  warp_id_t   req_warp_i,
     input  mem_seq_t   req_seq_i,
     input  dmem_kind_e req_kind_i,
-    input  logic       req_line_i,  // a line request is staged
     input  logic       req_go_i,    // offered to the L1D
     input  logic       refuse_i,
     input  logic       behind_i,    // refused behind an older instruction
     input  logic       accept_i,    // the instruction's last lanes are accepted
     output logic       order_ok_o,
-    output logic       wt_wait_o,   // a store behind the write tracker's waiters
-    output wait_res_e  res_o,       // resource of a refusal other than behind
 
     output logic [NUM_WARPS-1:0] wake_o,
 
@@ -58,8 +55,6 @@ module sct_lsu_order
   localparam int unsigned RANK_W = $clog2(NUM_WARPS + 1);
 
   logic                                  res_ref;
-  wait_res_e                             res_now;
-  logic                                  wt_wait;
   logic       [NUM_WARPS-1:0]            wait_q;
   logic       [NUM_WARPS-1:0]            waiting;
   logic       [   WAKE_W-1:0]            freed        [NUM_WAIT_RES];
@@ -75,7 +70,6 @@ module sct_lsu_order
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign res_ref = refuse_i && !behind_i;
-  assign res_now = wt_wait ? WAIT_WTRACK : dmem.req_res;
 
   sct_sched_age #(
       .SLOTS(NUM_WARPS)
@@ -126,7 +120,7 @@ module sct_lsu_order
     end
     arrive_woken = 1'b0;
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      if (res_now == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
+      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
     end
   end
 
@@ -149,7 +143,7 @@ module sct_lsu_order
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_ref) wait_res_q[req_warp_i] <= res_now;
+    if (res_ref) wait_res_q[req_warp_i] <= dmem.req_res;
   end
 
   // WAKES GIVEN BACK
@@ -167,7 +161,7 @@ module sct_lsu_order
   always_comb begin
     case (woke_res_q[req_warp_i])
       WAIT_MSHR:   req_took = !dmem.req_refuse && dmem.req_alloc;
-      WAIT_WTRACK: req_took = !wt_wait && !dmem.req_refuse && (req_kind_i == DMEM_STORE);
+      WAIT_WTRACK: req_took = !dmem.req_refuse && (req_kind_i == DMEM_STORE);
       default:     req_took = 1'b1;
     endcase
   end
@@ -175,7 +169,7 @@ module sct_lsu_order
   always_comb begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       logic decided;
-      decided = ((req_go_i && dmem.req_ready) || wt_wait) && (req_warp_i == warp_id_t'(w)) &&
+      decided = req_go_i && dmem.req_ready && (req_warp_i == warp_id_t'(w)) &&
           (req_seq_i == woke_seq_q[w]);
       woke_set[w] = woken[w] && !drop_warp_i[w];
       woke_end[w] = woke_q[w] && (decided || drop_entry_i[w][mem_slot_of(woke_seq_q[w])]);
@@ -204,27 +198,11 @@ module sct_lsu_order
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (woke_set[w]) begin
-        woke_res_q[w] <= (res_ref && (req_warp_i == warp_id_t'(w))) ? res_now : wait_res_q[w];
+        woke_res_q[w] <= (res_ref && (req_warp_i == warp_id_t'(w))) ? dmem.req_res : wait_res_q[w];
         woke_seq_q[w] <= next_q[w];
       end
     end
   end
-
-  // WRITE TRACKER ORDER
-  // A store line waits behind every other warp that waits on the tracker or holds a wake of it,
-  // so a fresh store cannot take the entry that woke a waiter. The woken line itself goes on.
-  logic [NUM_WARPS-1:0] wt_claim;
-  logic                 wt_holder;
-
-  for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wt_claim
-    assign wt_claim[w] = (wait_q[w] && (wait_res_q[w] == WAIT_WTRACK)) ||
-        (woke_q[w] && (woke_res_q[w] == WAIT_WTRACK));
-  end
-
-  assign wt_holder = woke_q[req_warp_i] && (woke_res_q[req_warp_i] == WAIT_WTRACK) &&
-      (req_seq_i == woke_seq_q[req_warp_i]);
-  assign wt_wait = req_line_i && order_ok_o && (req_kind_i == DMEM_STORE) && !wt_holder &&
-      |(wt_claim & ~(NUM_WARPS'(1) << req_warp_i));
 
   // HELD ALLOCATIONS
   // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
@@ -254,7 +232,7 @@ module sct_lsu_order
 
   assign hold_decided = req_go_i && dmem.req_ready && hold_q[req_warp_i] &&
       (req_seq_i == hold_seq_q[req_warp_i]) && !hold_drop[req_warp_i];
-  assign hold_arrive = res_ref && arrive_woken && (res_now == WAIT_MSHR) &&
+  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
       !hold_wake[req_warp_i] &&
       !(init_valid_i && (init_warp_i == req_warp_i));
 
@@ -292,6 +270,68 @@ module sct_lsu_order
   // An allocation given back stays reserved until the next waiter holds it.
   assign dmem.held_count = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
 
+  // HELD TRACKER ENTRIES
+  // A woken store holds a tracker entry until the first request of its replay is decided, so
+  // the hold covers the first line only and a second line of the store is a fresh request.
+  logic     [NUM_WARPS-1:0] wt_hold_q;
+  mem_seq_t                 wt_hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] wt_hold_wake;
+  logic     [NUM_WARPS-1:0] wt_hold_drop;
+  logic                     wt_hold_arrive;
+  logic                     wt_hold_decided;
+  logic     [NUM_WARPS-1:0] wt_hold_set;
+  logic     [NUM_WARPS-1:0] wt_hold_end;
+  logic     [ HELD_W-1:0]   wt_held_count_q;
+  logic     [ HELD_W-1:0]   wt_held_base;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      wt_hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_WTRACK) && !drop_warp_i[w];
+      wt_hold_drop[w] = wt_hold_q[w] && drop_warp_i[w];
+    end
+    if (init_valid_i) begin
+      wt_hold_wake[init_warp_i] = 1'b0;
+      wt_hold_drop[init_warp_i] = wt_hold_q[init_warp_i];
+    end
+  end
+
+  assign wt_hold_decided = req_go_i && dmem.req_ready && wt_hold_q[req_warp_i] &&
+      (req_seq_i == wt_hold_seq_q[req_warp_i]) && !wt_hold_drop[req_warp_i];
+  assign wt_hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_WTRACK) &&
+      !wt_hold_wake[req_warp_i] &&
+      !(init_valid_i && (init_warp_i == req_warp_i));
+
+  always_comb begin
+    wt_hold_set = wt_hold_wake;
+    wt_hold_end = wt_hold_drop;
+    if (wt_hold_arrive) wt_hold_set[req_warp_i] = 1'b1;
+    if (wt_hold_decided) wt_hold_end[req_warp_i] = 1'b1;
+  end
+
+  assign wt_held_base = wt_held_count_q - HELD_W'($countones(wt_hold_drop)) +
+      HELD_W'($countones(wt_hold_wake));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wt_hold_q       <= '0;
+      wt_held_count_q <= '0;
+    end else begin
+      wt_hold_q <= (wt_hold_q & ~wt_hold_end) | wt_hold_set;
+      if (wt_hold_arrive && !wt_hold_decided) wt_held_count_q <= wt_held_base + HELD_W'(1);
+      else if (wt_hold_decided && !wt_hold_arrive) wt_held_count_q <= wt_held_base - HELD_W'(1);
+      else wt_held_count_q <= wt_held_base;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (wt_hold_set[w]) wt_hold_seq_q[w] <= next_q[w];
+    end
+  end
+
+  assign dmem.req_wt_held   = wt_hold_q[req_warp_i] && (req_seq_i == wt_hold_seq_q[req_warp_i]);
+  assign dmem.wt_held_count = wt_held_count_q + HELD_W'(returned_q[WAIT_WTRACK]);
+
   // OLDEST UNACCEPTED NUMBER
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -302,8 +342,6 @@ module sct_lsu_order
     end
   end
 
-  assign wake_o    = wake_q;
-  assign wt_wait_o = wt_wait;
-  assign res_o     = res_now;
+  assign wake_o = wake_q;
 
 endmodule

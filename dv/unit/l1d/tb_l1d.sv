@@ -435,6 +435,8 @@ module tb_l1d;
       dmem.req_valid   <= 1'b0;
       dmem.req_held    <= 1'b0;
       dmem.held_count  <= '0;
+      dmem.req_wt_held <= 1'b0;
+      dmem.wt_held_count <= '0;
       held_tb = 0;
       given_back = 0;
       given_back_q = 0;
