@@ -8,7 +8,7 @@ each later change of the architecture (the full-warp LSU input, the divide queue
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
 collector's bank reads and moves, several memory instructions per warp, the pipelined shared
 memory on macros, packed FP16 and BF16, the registered launch fields and stage-1 operand
-routing, the LSU's registered allocation counts and store line buffers) was reviewed the same way, by a reviewer who had only
+routing, the LSU's registered allocation counts and store line buffers, the bound on the replay wait) was reviewed the same way, by a reviewer who had only
 the requirements and the change. The table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -715,6 +715,41 @@ not exist yet says so.
      - The assertions in every top-level test and the L1D unit testbench, and the top-level
        tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
        and replays.
+   * - DR-82
+     - The write tracker fills, one warp is woken and the frees that follow wake nobody. The
+       LSU refused every other warp's fresh store while that warp held its wake, although the
+       tracker had free entries, so stores could fall to one burst a write latency.
+     - high
+     - The LSU no longer refuses stores itself. A woken store holds a tracker entry as a miss
+       waiter holds an allocation, and the L1D refuses a fresh store only when its free entries
+       do not exceed the held and just freed ones. The L1D checker counts busy entries on its
+       own and asserts each tracker refusal against that count (``a_wt_fresh_room``).
+     - Top-level test ``store_track_fill`` (192 one-beat store lines at write latency 600,
+       bounded at 3,900 cycles on CYCLES), ``store_burst_slow_long`` and
+       ``store_burst_wide_large``. The case did not show on the Small build with the earlier
+       rule either (3,428 against 3,426 cycles on CYCLES in ``store_track_fill``).
+   * - DR-83
+     - Two warps spin on lock line X with a load and a FENCE on every pass. Each fence ends as
+       the fill slot of X frees, and the next load misses X again before the woken release
+       store replays, so the store is refused for ``WAIT_ORDER`` on every pass.
+     - medium
+     - No fix. The microarchitecture notes give no bound for this wait.
+     - No test. Listed as a known weakness.
+   * - DR-84
+     - Read literally, the tracker exemption of the woken instruction covered every line of a
+       two-line woken store, so its second line could take an entry freed for another waiter.
+     - low
+     - A tracker hold ends with the decision on the first request of the replay, so the
+       second line is a fresh request.
+     - The held-count assertion of the LSU checker (``a_wt_held_count``) and
+       ``a_wt_fresh_room`` in every top-level test. No test aims at a two-line woken store.
+   * - DR-85
+     - The notes counted the miss-queue wait in MSHR frees and said that MSHR frees wake
+       ordering waiters, while the L1D wakes them only when a fill slot frees.
+     - low
+     - The notes now count the wait in allocations and name the fill slot free as the only
+       ordering wake.
+     - Not a change of the RTL.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -500,11 +500,21 @@ several thousand cycles, because a gather or a scattered store moves on by one l
 every waiter gets one wake in turn. The checkers hold these runs to the bound of the
 microarchitecture notes (Refusal, replay and wake-up, Bound on the wait), which counts units
 freed and replays rather than cycles (``a_wake_within_units``, ``a_wt_wake_kept``,
-``a_replay_wake_order`` and ``a_replay_passed``).
+``a_replay_wake_order`` and ``a_replay_passed``). The L1D checker asserts that no store is
+refused for the write tracker while it has free entries beyond the held and just freed ones
+(``a_wt_fresh_room``).
+
+``store_track_fill`` (Small) stores one byte a lane to 24 lines of each of the 8 warps, one beat
+a line, at write latency 600. The 192 lines fill the 48-entry tracker four times over, and the
+kernel bounds CYCLES at 3,900, four tracker turns of about 650 cycles with one more for the
+launch and the first fill and one spare. A tracker that lost its free entries to the waiters
+would take a write latency for each line after the first fill.
 
 On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
-``store_burst``, ``store_burst_slow`` and ``abort_wake`` when the LSU no longer refused fresh
-stores behind the write tracker's waiters, ``a_replay_wake_order`` fired in ``mshr_churn`` and
+``store_burst``, ``store_burst_slow``, ``abort_wake`` and ``store_track_fill`` when the L1D let a
+fresh store take a tracker entry held for a woken store, ``a_wt_fresh_room`` fired in the same
+four when the L1D refused a fresh store while one entry beyond the held ones was free,
+``a_replay_wake_order`` fired in ``mshr_churn`` and
 ``store_burst`` when the LSU woke the youngest waiter first, and ``a_wake_within_units`` fired in
 both when the LSU woke one waiter fewer than the units freed. A replay pick by lowest warp index
 passed ``mshr_churn``, ``mshr_churn_long``, ``store_burst`` and ``retire_check_refused``, so
