@@ -648,9 +648,16 @@ module sct_lsu
 
   // WRITE TRACKER ORDER
   // A store line waits behind every other warp that waits on the tracker or holds a wake of it,
-  // so a fresh store cannot take the entry that woke a waiter. The woken line itself goes on.
+  // so a fresh store cannot take the entry that woke a waiter. The woken line itself goes on,
+  // and so does a fresh line while an entry that freed with no waiter left to wake is unused.
+  localparam int unsigned CREDIT_W = WAKE_W + 1;
+
   logic [NUM_WARPS-1:0] wt_claim;
   logic                 q_wt_holder;
+  logic                 wt_others;
+  logic [   RANK_W-1:0] wt_woken;
+  logic                 wt_fresh_take;
+  logic [ CREDIT_W-1:0] wt_credit_q;  // entries freed that woke no waiter
 
   for (genvar w = 0; w < NUM_WARPS; w++) begin : g_wt_claim
     assign wt_claim[w] = (wait_q[w] && (wait_res_q[w] == WAIT_WTRACK)) ||
@@ -659,8 +666,27 @@ module sct_lsu
 
   assign q_wt_holder = woke_q[q_inst_q.warp] && (woke_res_q[q_inst_q.warp] == WAIT_WTRACK) &&
       (q_inst_q.seq == woke_seq_q[q_inst_q.warp]);
-  assign q_wt_wait = q_order_go && (q_dkind_q == DMEM_STORE) && !q_wt_holder &&
-      |(wt_claim & ~(NUM_WARPS'(1) << q_inst_q.warp));
+  assign wt_others = |(wt_claim & ~(NUM_WARPS'(1) << q_inst_q.warp));
+  assign q_wt_wait = q_order_go && (q_dkind_q == DMEM_STORE) && !q_wt_holder && wt_others &&
+      (wt_credit_q == '0);
+  assign wt_fresh_take = q_take && (q_dkind_q == DMEM_STORE) && !q_wt_holder && wt_others;
+
+  always_comb begin
+    wt_woken = '0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      wt_woken = wt_woken + RANK_W'(woken[w] && (wait_res_q[w] == WAIT_WTRACK));
+    end
+    if (res_ref && arrive_woken && (res_now == WAIT_WTRACK)) wt_woken = wt_woken + 1'b1;
+  end
+
+  // The count starts at zero with the first waiter, which the L1D refused for a full tracker.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) wt_credit_q <= '0;
+    else if ((wt_claim == '0) && !(res_ref && (res_now == WAIT_WTRACK))) wt_credit_q <= '0;
+    else
+      wt_credit_q <= wt_credit_q + CREDIT_W'(freed[WAIT_WTRACK]) - CREDIT_W'(wt_woken) -
+          CREDIT_W'(wt_fresh_take);
+  end
 
   // HELD ALLOCATIONS
   // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
