@@ -494,9 +494,17 @@ request that arrives in between cannot take it and the replay is not refused aga
 - The write tracker has no held count in the L1D. The LSU refuses a store line itself, with
   ``WAIT_WTRACK`` and without offering it to the L1D, while another warp waits on the tracker or
   holds a wake of it. Only the line of the woken instruction of a warp that holds such a wake is
-  exempt. A fresh store therefore never takes a tracker entry that was freed for a waiter, and
-  it joins the waiters as the youngest. The test reads registered state only. The tracker does
-  not fill in normal operation, so the rule costs nothing there.
+  exempt, and so is any store line while the LSU counts an unused entry (below). A fresh store
+  therefore never takes a tracker entry that was freed for a waiter, and it joins the waiters as
+  the youngest. The test reads registered state only. The tracker does not fill in normal
+  operation, so the rule costs nothing there.
+- A tracker entry that frees while every waiter has already been woken wakes no one and stays
+  free. The LSU counts these entries from the first waiter on, and the count starts at zero
+  because that waiter was refused by a full tracker. A fresh store line goes to the L1D while
+  the count is above zero, and takes one from it when the L1D accepts it. The count returns to
+  zero when no warp waits on the tracker or holds a wake of it. Without the count such an entry
+  would stay unused until the last waiter had gone, and the tracker would drain behind its
+  waiters.
 - ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
