@@ -741,8 +741,8 @@ not exist yet says so.
      - low
      - A tracker hold ends with the decision on the first request of the replay, so the
        second line is a fresh request.
-     - The held-count assertion of the LSU checker (``a_wt_held_count``) and
-       ``a_wt_fresh_room`` in every top-level test. No test aims at a two-line woken store.
+     - Assertion ``a_wt_hold_first_line`` of the LSU checker, which fired in ``store_burst`` and
+       ``store_burst_slow`` on a copy of the RTL whose tracker hold lasted to the last line.
    * - DR-85
      - The notes counted the miss-queue wait in MSHR frees and said that MSHR frees wake
        ordering waiters, while the L1D wakes them only when a fill slot frees.

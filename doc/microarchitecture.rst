@@ -594,7 +594,8 @@ The scheduler checker asserts the order of the wakes within its partition
 (``a_replay_wake_order``) and the count of replays that pass a woken entry
 (``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
 resource (``a_wake_within_units``), and that the first request of a woken store is not refused
-for the write tracker (``a_wt_wake_kept``). The L1D checker keeps its own count of busy tracker
+for the write tracker (``a_wt_wake_kept``) and that a tracker hold covers no second line of its
+replay (``a_wt_hold_first_line``). The L1D checker keeps its own count of busy tracker
 entries and asserts that no store is refused for the tracker while the free entries exceed the
 held and reported ones (``a_wt_fresh_room``).
 

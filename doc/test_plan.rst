@@ -514,6 +514,8 @@ On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_ke
 ``store_burst``, ``store_burst_slow``, ``abort_wake`` and ``store_track_fill`` when the L1D let a
 fresh store take a tracker entry held for a woken store, ``a_wt_fresh_room`` fired in the same
 four when the L1D refused a fresh store while one entry beyond the held ones was free,
+``a_wt_hold_first_line`` fired in ``store_burst`` and ``store_burst_slow`` when a tracker hold
+lasted to the last line of its replay,
 ``a_replay_wake_order`` fired in ``mshr_churn`` and
 ``store_burst`` when the LSU woke the youngest waiter first, and ``a_wake_within_units`` fired in
 both when the LSU woke one waiter fewer than the units freed. A replay pick by lowest warp index

@@ -33,6 +33,7 @@ module sct_lsu_chk
     input wait_res_e                 wait_arrive_res,
     input logic                      wt_holder,
     input logic      [NUM_WARPS-1:0] wt_hold,
+    input logic      [NUM_WARPS-1:0] wt_hold_set,
     input logic      [   HELD_W-1:0] wt_held_count,
     input logic                      req_refuse,
     input wait_res_e                 req_res,
@@ -216,6 +217,28 @@ module sct_lsu_chk
   a_wt_wake_kept :
   assert property (!(wt_holder && req_valid && req_ready && req_refuse && (req_res == WAIT_WTRACK)))
   else $error("a woken store was refused again for the write tracker");
+
+  // A tracker hold covers the first line of its replay only.
+  logic     [NUM_WARPS-1:0] wt_used_q;
+  mem_seq_t                 wt_used_seq_q[NUM_WARPS];
+
+  logic wt_used;
+
+  assign wt_used = wt_holder && req_valid && req_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) wt_used_q <= '0;
+    else wt_used_q <= (wt_used_q | (wt_used ? (NUM_WARPS'(1) << wait_warp) : '0)) & ~wt_hold_set;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wt_used) wt_used_seq_q[wait_warp] <= req_seq;
+  end
+
+  a_wt_hold_first_line :
+  assert property (!(wt_holder && req_valid && wt_used_q[wait_warp] &&
+                     (req_seq == wt_used_seq_q[wait_warp])))
+  else $error("a tracker hold covered a second line of its replay");
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
   // was refused at a local step before anything of it was recorded.
@@ -448,6 +471,7 @@ bind sct_lsu sct_lsu_chk u_chk (
     .wt_holder       (dmem.req_wt_held),
     .wt_hold         (u_order.wt_hold_q),
     .wt_held_count   (u_order.wt_held_count_q),
+    .wt_hold_set     (u_order.wt_hold_set),
     .req_refuse      (dmem.req_refuse),
     .req_res         (dmem.req_res),
     .refuse_valid    (chk_refuse_valid),
