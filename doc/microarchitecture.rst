@@ -118,12 +118,12 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
 - One bank read serves every collector operand that waits for the same bank row, so a register
   read by several operands or units costs one access.
 - The collector reads rs1, rs2 and rs3 into a, b and c (zero for a source that is not read, x0,
-  or an unwritten register). It moves a complete instruction (every operand read and its data
-  held) into the staging register of its pipe when that is empty or sends its last beat in the
+  or an unwritten register). A unit is complete once every operand read has been granted. It
+  moves into the staging register of its pipe when that is empty or sends its last beat in the
   same cycle, strobes ``collected`` for the unit, and presents the instruction to the pipe as
-  beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU is
-  the exception and takes all 32 lanes in one transfer (see below). Pipes apply ``imm`` and
-  ``use_imm`` themselves.
+  beat 0 (lanes 0 to 15) then beat 1 (lanes 16 to 31), each a valid-ready transfer. The LSU and
+  the matrix pipe are the exceptions and take all 32 lanes in one transfer (see below). Pipes
+  apply ``imm`` and ``use_imm`` themselves.
 - The staging register keeps the lanes of the beat on offer and the upper lanes apart. Taking
   beat 0 shifts the upper lanes down, so a, b and c leave straight from registers, with no
   select on the beat in front of the pipe.
@@ -139,6 +139,12 @@ Issue and register access (``sct_issue_if``, ``sct_pipe_if``, ``sct_wb_if``, ``s
   reads its row, and its data leaves the bank in the next cycle. Sources that are zero never
   wait. A unit takes data from all four banks in the same cycle, so its operands in different
   banks do not wait on each other.
+- A complete unit can move in the cycle in which its last data leaves the banks. The staging
+  register then takes that data straight from the bank outputs and the rest from the unit. A
+  unit whose last read is granted in cycle t strobes ``collected`` in cycle t + 1 at the
+  earliest, and the scheduler can choose it again in cycle t + 2. We free the unit this way
+  rather than by an early signal to the scheduler because a full staging register can still
+  hold a complete unit, and because the move arbitration stays out of the issue decision.
 - A writeback that writes a register takes its bank for one cycle, or for two when it writes
   part of a row that was written before (the row is read, merged and written). Every per-line
   LSU writeback takes the bank again. A bank reads no operand in a cycle in which a writeback
@@ -336,6 +342,170 @@ gathered in a warp-wide result register, and every instruction sends one writeba
   convergence redirect, which is never empty, and only memory instructions are replayed with
   part of their lanes. The SFU picks its first group on this assumption.
 
+Matrix pipe (``sct_mma``)
+-------------------------
+
+Each partition has one matrix pipe with 16 dot-product units. An instruction is computed in two
+beats: outputs 0 to 15 (rows 0 and 1 of the 4 x 8 result tile) in the first, outputs 16 to 31
+(rows 2 and 3) in the second. Unit u computes output u in beat 0 and output u + 16 in beat 1,
+so it keeps column u mod 8 of B in both beats and changes only its row of A and its word of C.
+Each unit does eight multiply-adds a cycle, 128 per cycle for the pipe.
+
+The collector feeds the pipe like the others, with three changes:
+
+- a staging register that holds rs1, rs2 and rs3 whole (3 x 1,024 bits), because every output
+  needs a whole row of A and a whole column of B, and no beat split of the lanes applies;
+- a fifth pipe on the collector's crossbar, selected by ``PIPE_MMA``;
+- a fifth writeback source per partition, which sends one whole row like the FMA pipe.
+
+The scheduler gives the matrix pipe no cap on collector units, as for the FMA pipe. It takes an
+instruction every other cycle like the FMA pipe and never waits on memory. Its only stall is the
+bank turn of its own writeback, so it is not a slow pipe that could hold units away from the
+FMA. A cap of three units lowers the busy share of ``mma_peak`` by about two points. The dynamic
+rounding mode is checked at issue as for the FMA pipe. Matrix writebacks use the collector's
+fifth writeback port and the fifth slot of ``sct_retire_if``, and the pipe's trap report is a
+further trap source of dispatch in its partition, like the ALU's.
+
+The staging register presents the instruction on ``sct_mma_if`` and keeps it until
+``pipe.ready``. The pipe reads the rows straight from it in both beats and raises ``ready`` in
+the second, so the pipe holds no copy of its sources. ``ready`` is never high in two cycles in a
+row, and an instruction is accepted at most every other cycle.
+
+Stages
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Registered at its end
+   * - 1
+     - select the row of A and the word of C for the beat, unpack either format to an 11-bit
+       significand and an exponent, eight 11 x 11 multiplies, product exponents, special cases
+     - eight 22-bit products with sign and alignment exponent, C unpacked, the special result
+   * - 2
+     - largest alignment exponent E of the nonzero addends, shift amount E - x of each addend
+     - shift amounts (saturated at 28), E
+   * - 3
+     - align the nine addends to the grid 2^(E-27), truncation sticky, invert the negative
+       ones, carry-save tree
+     - sum and carry vectors (33 bits), sticky
+   * - 4
+     - carry-propagate add, absolute value
+     - 32-bit magnitude, sign
+   * - 5
+     - leading-zero count, normalize or denormalize
+     - 32-bit window with the result's LSB at bit 8, exponent field, round sticky
+   * - 6
+     - round in the mode, tininess, overflow by mode, select the special result
+     - result word and flags of the unit
+
+A unit's beat-0 result waits in a join register while beat 1 passes stage 6, and the two halves
+leave as one writeback.
+
+Datapath
+~~~~~~~~
+
+- FP16 and BF16 elements are unpacked to an 11-bit significand (BF16 in its upper 8 bits) and
+  an unbiased exponent, a subnormal taking the format's minimum exponent (-14 or -126). The
+  multiplier and the rest of the datapath are shared by both formats, because a BF16 significand
+  placed this way has the same weight as an FP16 one.
+- A product is exact in 22 bits, with bit 21 at weight 2^x and x = ea + eb + 1. C keeps its
+  24-bit significand, with bit 23 at weight 2^x and x its own exponent (-126 when subnormal).
+  Alignment exponents run from -251 to 255 and are held with a bias of 256 in 9 bits. A zero
+  addend takes exponent 0 after the bias, so it never sets E.
+- Each addend is placed in a 28-bit field with its bit at weight 2^x in bit 27 (a product
+  shifted left by 6, C by 4), and shifted right by E - x. Bits that fall off the field set the
+  truncation sticky. A field is then exact down to 2^(E-27), 24 bits of the largest addend and
+  four more.
+- Negative addends are inverted, and their count (0 to 9) enters the tree as a tenth addend to
+  complete the two's complement. Nine fields below 2^28 sum below 2^32, so the sum and carry
+  vectors are 33 bits wide. The tree is five levels of 3:2 compressors (10, 7, 5, 4, 3, 2).
+- The sum's magnitude is normalized so that bit 31 holds the leading one, unless that would put
+  the result below 2^-126. The left shift is then limited to E + 130, which places the
+  binary32 LSB of a subnormal (2^-149) at bit 8. When E + 130 is negative the magnitude is
+  shifted right by its size instead, and the bits shifted out join the round sticky.
+- Rounding takes bit 7 as the guard and bits 6 to 0 and the round sticky as the sticky. The
+  truncation sticky does not enter the rounding. It only raises NX.
+- The exponent field and the 24-bit significand are added as one word, so a carry from the
+  rounding moves a subnormal into the normal range and a normal result into the next binade.
+  A field of 255 or more is an overflow and gives infinity or the largest finite value by mode.
+- Tininess is detected after rounding. A result below 2^-126 before rounding is not tiny only
+  when it lies in [2^-127, 2^-126) and rounding it to 24 bits with an unbounded exponent gives
+  2^-126. Stage 6 makes that second rounding decision one bit lower in the window.
+- NX is raised by an inexact rounding or a set truncation sticky, OF with NX on overflow, and
+  UF when the result is tiny and NX is raised. A sum that cancels to zero gives +0 (-0 in
+  round-down) and raises NX only if the truncation sticky is set. We do not take such a zero
+  as tiny, so it never raises UF.
+
+Special cases
+~~~~~~~~~~~~~
+
+Stage 1 classifies the 17 inputs of each output (eight elements of A, eight of B and C) and
+carries one special result to stage 6, where it replaces the rounded one with no NX, UF or OF:
+
+- the canonical NaN 0x7FC00000 when any input is a NaN, a product is infinity times zero, or
+  the infinite products and C hold both signs;
+- NV with it for a signaling NaN input, infinity times zero, or infinities of both signs;
+- otherwise the infinity of the infinite products and C, when there is one;
+- otherwise, when every addend is zero, -0 if every zero addend is negative or the mode is
+  round-down and one of them is, and +0 if not.
+
+A product's sign is the XOR of its inputs' signs, and so is the sign of a zero product.
+
+Flow control
+~~~~~~~~~~~~
+
+A whole-pipe hold is used, as in the FMA pipe. Every stage advances unless a writeback is
+offered and ``wb.ready`` is low, so a held writeback holds the six stages, the join register and
+the beat in progress, and results leave in issue order. A beat enters stage 1 when
+``pipe.valid`` is high and the pipe advances, and the beat flag toggles. ``pipe.ready`` is the
+advance signal in the second beat, and is low in reset.
+
+``perf.mma_busy`` is asserted in the cycle in which an instruction is accepted and in the next
+cycle. An instruction therefore counts two cycles, and a pipe fed back to back is busy in every
+cycle. The first beat enters stage 1 before the instruction is accepted, so it is counted one
+cycle late.
+
+Warp-wide rule and trap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only an instruction whose mask is all ones executes. Any other one passes through the stages
+in its order and gives a final writeback with ``rd_we`` and the mask clear and no flags. Its trap
+report (cause 1, the core-wide warp from ``PARTITION``, the instruction's mask and PC) is
+asserted for one cycle, in the cycle in which the collector takes that writeback, which is the
+instruction's retirement. The datapath runs
+on its sources regardless and its results are dropped.
+
+.. list-table:: Writeback of a matrix instruction
+   :header-rows: 1
+
+   * - Field
+     - Mask all ones
+     - Any other mask
+   * - ``data[t]``
+     - D for thread t
+     - don't care
+   * - ``mask``
+     - all ones
+     - zero
+   * - ``rd_we``
+     - 1
+     - 0
+   * - ``fflags``
+     - OR of the flags of all 32 outputs
+     - zero
+   * - ``whole``, ``last``
+     - 1
+     - 1
+   * - ``rclass``
+     - other
+     - other
+   * - ``fcsr_we``
+     - 0
+     - 0
+
 LSU input (``sct_lsu_in_if``)
 -----------------------------
 
@@ -520,7 +690,11 @@ refused again for it. An allocation is a free MSHR together with a free fill slo
   L1D works out its free MSHRs, free fill slots and units for the next cycle both with and
   without a load miss in the current one, and the miss selects one. A miss that takes a new
   MSHR lowers the free MSHRs and fill slots, one that takes a queue slot lowers the free queue
-  slots, and a merge moves none of them.
+  slots, and a merge moves none of them. A merge into a slot whose last answer leaves in the
+  same cycle keeps that slot busy, so the with-miss count leaves out the slot's free and no unit
+  is given back for it. The checker asserts that the held units and the units reported in the
+  previous cycle never exceed the units (``a_reserved_within_units``), allowing one for a queue
+  head that takes a freed MSHR in the current cycle.
 - The LSU's ``held_count`` equals the number of holds in every cycle. The LSU counts the holds
   that start or end apart from the staged request, and the decision on that request moves the
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
@@ -721,11 +895,19 @@ its previous line is still being answered from the slot.
 - The fill engine takes one complete slot at a time. It reads the row once into a line
   register, which serves the install and every answer of the slot, so a bank takes one beat
   write and one row read per line.
-- When the engine is free as a last beat leaves the R register, it takes that slot in that
-  cycle. The last beat is forwarded from the R register and the other three banks are read at
-  once, so the line is in the line register two cycles after the last beat was accepted. A
-  slot that completes while the engine is busy waits. The engine takes waiting slots lowest
-  index first and reads each bank in a cycle in which the bank takes no beat.
+- A slot that completes while the engine is busy waits. The engine takes waiting slots in the
+  order in which their last beats arrived, from a 40-entry queue of slot numbers, and reads
+  each bank in a cycle in which the bank takes no beat.
+- When no slot waits and the engine is free as a last beat leaves the R register, it takes that
+  slot in that cycle. The last beat is forwarded from the R register and the other three banks
+  are read at once, so the line is in the line register two cycles after the last beat was
+  accepted. While any slot waits, the new slot joins the queue instead. Taking it directly would
+  let a stream of lines with several answers each, arriving every four cycles, keep a waiting
+  slot out of the engine for as long as the stream lasts.
+- A waiting slot is therefore taken within 40 takes of the engine, its own included. The
+  checker asserts this bound (``a_waiting_slot_bound``). While beats arrive, a slot taken from
+  the queue spends two cycles on bank reads before its first answer, so under a steady R stream
+  a backlog shrinks only while lines carry one answer each.
 - The line installs in the first cycle the engine holds it, unless a beat was errored or the
   slot is stale. Answers leave one per cycle from that cycle on. A held answer (the load
   output full) waits in its slot with the rest of the slot's answers and holds no MSHR.
@@ -736,6 +918,10 @@ its previous line is still being answered from the slot.
 - The slot frees once its answers are out, unless a miss merges into it in that cycle.
 - An abort needs nothing of its own. Every accepted load of an aborting warp is answered and
   retired as usual, so the slots drain like the MSHRs before the CTA's resources are freed.
+- ``MSHR_FULL`` counts only the cycles in which every MSHR is busy. Allocation also stops with
+  MSHRs free when every fill slot is busy, which needs answers held at the load output. No
+  counter separates that limit. ``MISS_QUEUED`` still counts the cycles in which a miss waits
+  for it, and in simulation the checker's cover point ``c_slots_all_busy`` records it.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +933,7 @@ its previous line is still being answered from the slot.
      - allocation with an MSHR
      - the last beat leaves the R register
    * - ``SLOT_FULL``
-     - the last beat, with the engine busy
+     - the last beat, with the engine busy or another slot waiting
      - the engine takes the slot
    * - ``SLOT_TAKEN``
      - the engine takes the slot
@@ -778,6 +964,14 @@ any other. A stale slot:
 - keeps its line busy, so a store or atomic to the line is refused with ``WAIT_ORDER`` until it
   frees;
 - counts among the slots that a later fence waits for.
+
+The install of a slot is decided in the cycle before it, from the slot's stale bit and the
+invalidation strobe of that cycle, so a slot busy at any invalidation before its install cycle
+installs nothing. An install that falls in the invalidation cycle itself is written into the
+data and tags, and the invalidation then clears its valid bit with all the others, because the
+invalidation is applied after the install. The line is read again by the next miss. The
+checker asserts that no valid bit survives an invalidation (``a_inval_clears_lines``) and
+that no slot busy at an invalidation installs after it (``a_no_install_from_before_inval``).
 
 A load miss to a line that has only a stale slot takes a new MSHR and slot, or joins the miss
 queue when no allocation is free or the queue is not empty. A line has at most one fresh open
@@ -1173,7 +1367,7 @@ Writeback and retire classes
    * - Instruction
      - rclass
      - When its ``last`` writeback is sent
-   * - ALU, FMA, SFU, control, CSR
+   * - ALU, FMA, SFU, matrix, control, CSR
      - other
      - after its result is computed (control: after the branch transfer is taken)
    * - Global or shared load
