@@ -682,9 +682,9 @@ refused again for it. An allocation is a free MSHR together with a free fill slo
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
   ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
-  resource, and a unit of ``WAIT_MSHR`` or a tracker entry given back stays reserved until then. Without this an
-  abort, or a refusal of the replay for another resource, could leave the remaining waiters
-  with nothing to wake them.
+  resource, and a unit of ``WAIT_MSHR`` or a tracker entry given back stays reserved until
+  then. Without this an abort, or a refusal of the replay for another resource, could leave the
+  remaining waiters with nothing to wake them.
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
 - The counts on both sides are registers, so the decision compares registered values. The
   L1D works out its free MSHRs, free fill slots and units for the next cycle both with and
