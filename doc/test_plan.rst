@@ -497,6 +497,33 @@ microarchitecture notes (Refusal, replay and wake-up, Bound on the wait), which 
 freed and replays rather than cycles (``a_wake_within_units``, ``a_wt_wake_kept``,
 ``a_replay_wake_order`` and ``a_replay_passed``).
 
+Refusing fresh stores behind the write tracker's waiters lengthens the store kernels slightly,
+against the RTL before that rule with the cycle bound of the scheduler checker left out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles with the rule
+   * - ``store_burst``
+     - 12,396
+     - 12,635
+   * - ``store_burst_slow`` (Small)
+     - 7,791
+     - 8,036
+   * - ``store_burst_large``
+     - 14,476
+     - 14,968
+   * - ``store_burst_wide_large``
+     - 31,901
+     - 33,619
+   * - ``store_burst_slow_long``
+     - 15,974
+     - 16,072
+
+The figures are the run lengths that ``make top`` prints for each test.
+
 On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
 ``store_burst``, ``store_burst_slow`` and ``abort_wake`` when the LSU no longer refused fresh
 stores behind the write tracker's waiters, ``a_replay_wake_order`` fired in ``mshr_churn`` and
