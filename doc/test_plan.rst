@@ -522,7 +522,8 @@ against the RTL before that rule with the cycle bound of the scheduler checker l
      - 15,974
      - 16,072
 
-The figures are the run lengths that ``make top`` prints for each test.
+Both columns are the cycle counts of the test summaries printed by the top-level runner (``make
+top``).
 
 On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
 ``store_burst``, ``store_burst_slow`` and ``abort_wake`` when the LSU no longer refused fresh
