@@ -589,33 +589,42 @@ kernel bounds CYCLES at 3,900, four tracker turns of about 650 cycles with one m
 launch and the first fill and one spare. A tracker that lost its free entries to the waiters
 would take a write latency for each line after the first fill.
 
-Refusing fresh stores behind the write tracker's waiters lengthens the store kernels slightly,
-against the RTL before that rule with the cycle bound of the scheduler checker left out:
+The LSU first refused fresh stores itself behind the write tracker's waiters. That rule
+lengthened the store kernels slightly against the RTL before it, with the cycle bound of the
+scheduler checker left out. The first two columns were taken on the RTL before the LSU was split
+and the L1D had fill slots. The third is the current RTL, where a woken store holds a tracker
+entry instead and the L1D keeps the entries beyond the held ones open to fresh stores.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Cycles before
-     - Cycles with the rule
+     - Cycles with the LSU rule
+     - Cycles with held entries
    * - ``store_burst``
      - 12,396
      - 12,635
+     - 12,670
    * - ``store_burst_slow`` (Small)
      - 7,791
      - 8,036
+     - 7,895
    * - ``store_burst_large``
      - 14,476
      - 14,968
+     - 14,905
    * - ``store_burst_wide_large``
      - 31,901
      - 33,619
+     - 33,767
    * - ``store_burst_slow_long``
      - 15,974
      - 16,072
+     - 15,925
 
-Both columns are the cycle counts of the test summaries printed by the top-level runner (``make
-top``).
+Every column gives the cycle counts of the test summaries printed by the top-level runner
+(``make top``).
 
 On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
 ``store_burst``, ``store_burst_slow``, ``abort_wake`` and ``store_track_fill`` when the L1D let a
