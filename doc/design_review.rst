@@ -715,7 +715,37 @@ not exist yet says so.
      - The assertions in every top-level test and the L1D unit testbench, and the top-level
        tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
        and replays.
-   * - DR-82
+   * - DR-83
+     - Large build: both partitions grant a trapping LSU writeback in one cycle, because neither
+       writeback register holds one yet, and the collectors take both in the next cycle. The
+       single LSU trap port would carry two reports and lose one.
+     - high
+     - No change to the logic. The LSU already grants at most one source with trapping lanes
+       per cycle over both partitions, and none while another one waits. The notes now say so,
+       and the LSU checker asserts one trapping grant at a time, one taken trapping writeback a
+       cycle and a report for every granted trap (``a_trap_one_grant``,
+       ``a_trap_one_retire``, ``a_trap_report_owed``, ``a_trap_reported``).
+     - ``trap_sources`` and ``trap_sources_sweep`` on the Large build, which hit
+       ``c_trap_both_asks`` and ``c_trap_held_second``.
+   * - DR-84
+     - "The lower warp wins" did not say which index is compared. A CTA with warp 0 in slot 3
+       and warp 1 in slot 0 gets the wrong report if slots are compared.
+     - low
+     - Dispatch already ranked by the warp index in the CTA. The specification and the notes now
+       name that index, and the dispatch checker asserts it (``a_trap_lowest_warp``). Only the
+       Large build can place a CTA's warps in reversed slots.
+     - ``trap_slot_order_load_large``, with a tie in one of its 16 CTAs (cover
+       ``c_trap_tie_reversed``). A dispatch that ranks by slot fails it.
+   * - DR-85
+     - The ALU reported a misaligned jump when its writeback was first offered, not when the
+       collector took it.
+     - medium
+     - The ALU now reports in the cycle the collector takes that writeback, and its checker
+       asserts it (``a_trap_at_retire``). The jump writes no register, so the collector takes it
+       in the cycle it is offered, and the two cycles were the same before the change.
+     - The ALU assertions in every top-level test, with misaligned jumps in ``misaligned``,
+       ``launch_trap`` and the slot order tests.
+   * - DR-86
      - The write tracker fills, one warp is woken and the frees that follow wake nobody. The
        LSU refused every other warp's fresh store while that warp held its wake, although the
        tracker had free entries, so stores could fall to one burst a write latency.
@@ -728,14 +758,14 @@ not exist yet says so.
        bounded at 3,900 cycles on CYCLES), ``store_burst_slow_long`` and
        ``store_burst_wide_large``. The case did not show on the Small build with the earlier
        rule either (3,428 against 3,426 cycles on CYCLES in ``store_track_fill``).
-   * - DR-83
+   * - DR-87
      - Two warps spin on lock line X with a load and a FENCE on every pass. Each fence ends as
        the fill slot of X frees, and the next load misses X again before the woken release
        store replays, so the store is refused for ``WAIT_ORDER`` on every pass.
      - medium
      - No fix. The microarchitecture notes give no bound for this wait.
      - No test. Listed as a known weakness.
-   * - DR-84
+   * - DR-88
      - Read literally, the tracker exemption of the woken instruction covered every line of a
        two-line woken store, so its second line could take an entry freed for another waiter.
      - low
@@ -743,7 +773,7 @@ not exist yet says so.
        second line is a fresh request.
      - Assertion ``a_wt_hold_first_line`` of the LSU checker, which fired in ``store_burst`` and
        ``store_burst_slow`` on a copy of the RTL whose tracker hold lasted to the last line.
-   * - DR-85
+   * - DR-89
      - The notes counted the miss-queue wait in MSHR frees and said that MSHR frees wake
        ordering waiters, while the L1D wakes them only when a fill slot frees.
      - low
