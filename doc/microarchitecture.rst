@@ -639,9 +639,9 @@ Refusal, replay and wake-up
 Held resources
 ~~~~~~~~~~~~~~
 
-A miss-queue slot or allocation that wakes a waiter is held for that waiter's replay, so a
-fresh request that arrives in between cannot take it and the replay is not refused again for
-it. An allocation is a free MSHR together with a free fill slot.
+A miss-queue slot, allocation or write tracker entry that wakes a waiter is held for that
+waiter's replay, so a fresh request that arrives in between cannot take it and the replay is not
+refused again for it. An allocation is a free MSHR together with a free fill slot.
 
 - The allocation units of ``WAIT_MSHR`` are the free miss-queue slots, plus, while the miss
   queue is empty, the lesser of the free MSHRs and the free fill slots. A free that raises that
@@ -672,14 +672,23 @@ it. An allocation is a free MSHR together with a free fill slot.
   (``a_prt_room_for_load``). A waiter on the table would need a wake from written-back
   requests, because the table can stay full of filled requests after their MSHRs and
   slots have freed.
-- ``WAIT_WTRACK``, ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by
-  count as above.
+- The write tracker entries are held in the same way. ``wake_count[WAIT_WTRACK]`` counts the
+  entries freed, every warp woken by them holds one entry, and the LSU sends the number of these
+  holds on ``wt_held_count``. A store line that matches a tracker hold carries ``req_wt_held``
+  and takes an entry if one is free. Any other store line takes one only if the free entries
+  exceed ``wt_held_count`` and ``wake_count[WAIT_WTRACK]`` together, and is refused with
+  ``WAIT_WTRACK`` otherwise. Fresh stores therefore keep every free entry beyond the held ones,
+  and the tracker is not left idle behind a single waiter.
+- A tracker hold, like an MSHR hold, ends with the decision on the first request of the replay.
+  A store of two lines holds an entry for its first line only, and its second line is treated
+  as a fresh one.
+- ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by count as above.
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
   ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
-  resource, and a unit of ``WAIT_MSHR`` given back stays reserved until then. Without this an
-  abort, or a refusal of the replay for another resource, could leave the remaining waiters
-  with nothing to wake them.
+  resource, and a unit of ``WAIT_MSHR`` or a tracker entry given back stays reserved until
+  then. Without this an abort, or a refusal of the replay for another resource, could leave the
+  remaining waiters with nothing to wake them.
 - A waiter dropped in a cycle takes no wake in that cycle, so the wake goes to the next one.
 - The counts on both sides are registers, so the decision compares registered values. The
   L1D works out its free MSHRs, free fill slots and units for the next cycle both with and
@@ -695,6 +704,78 @@ it. An allocation is a free MSHR together with a free fill slot.
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
   counted once, as a drop. The checkers assert in every cycle that each of these registered
   counts equals the count taken from the holds, the MSHR and fill slot states and the queue.
+
+Bound on the wait
+~~~~~~~~~~~~~~~~~
+
+The wait of a refused instruction grows with the L2's latencies, which the core does not bound,
+so we bound it in events of the core: units freed, acceptances and replays. The replay queue and
+its wake-up are not seen at the core's ports, so the bound is given here and not in the interface
+specification. N is the number of warps of the core (8 in the Small build, 32 in the Large
+build), W the number of warps of a partition (8 and 16), and a unit is an allocation unit of
+``WAIT_MSHR`` or an entry of the write tracker.
+
+- Waiters on one resource are woken in the order of their refusals, and a replay refused again
+  joins as the youngest. A waiter is woken at the latest in the cycle in which the units of its
+  resource freed or given back since its refusal, that cycle included, outnumber the waiters
+  older than it. A warp has one waiter, so this is after at most N units.
+- A woken entry is passed by at most 4 x (W - 1) replays of other warps of its partition (28 in
+  the Small build, 60 in the Large build), counted from the later of its wake and the latest
+  refusal of its own warp. The replay pick goes to the warp whose latest refusal is oldest, and
+  a warp refused before that point has at most four entries, each of which replays once before
+  the warp is refused again and becomes younger. The entry's own warp can be refused at most
+  three more times while the entry waits (its younger instructions, refused behind it), so at
+  most 16 x (W - 1) replays pass it in all.
+- An entry refused behind is woken in the cycle after the acceptance of the instruction before
+  it.
+- The first request of a woken replay is not refused for the resource it was woken for, because
+  no fresh request can take its unit. The exception is a load whose line waits in the miss
+  queue, which is refused again until the line has its MSHR, at most 16 allocations later. Every
+  other wake moves its instruction on by at least one line, or ends in a refusal for another
+  resource.
+
+An instruction with n lines left is therefore accepted after at most n x N units of its
+resource, with the miss-queue waits of its loads on top. A warp's replay entries are all gone
+after at most L x N units, where L is the number of lines of its unaccepted instructions (up to
+4 x 32 = 128).
+
+While a waiter exists, every entry of its resource is busy or held. The 32 MSHRs therefore free
+at least 32 units in every T_R cycles, and the write tracker at least 48 in every T_W cycles.
+T_R is the longest hold of an MSHR (its AR wait, the read latency and four beats), and T_W that
+of a tracker entry (the AW and W transfers and the write latency). A warp can therefore keep
+replay entries for about L x N x T_R / 32 cycles on loads, or L x N x T_W / 48 on stores, plus a
+few cycles of replay path per line. With L = 128 and T_R = 310 cycles this is about 9,900 cycles in
+the Small build and 39,700 in the Large build, which is why the checkers count events and not
+cycles.
+
+The L1D frees an MSHR at its last data beat and keeps the line in a fill slot until it is
+answered and installed, with 40 fill slots for 32 MSHRs. The bound holds because of two more
+rules of the L1D:
+
+- An MSHR that frees counts as a unit of ``WAIT_MSHR`` only when a fill slot is free for the
+  allocation. One that frees while every fill slot is busy counts when a slot frees. Otherwise a
+  woken load could be refused again for the unit that woke it.
+- Ordering waiters are woken when a fill slot frees. An MSHR free wakes none of them, because a
+  store to a line is refused until the line's fill slot frees, which comes after its MSHR has
+  freed.
+
+T_R then gains the wait for a fill slot only while all 40 are busy, which does not happen while
+the answers keep pace with the R channel.
+
+A store refused for ``WAIT_ORDER`` is woken at every fill slot free and is refused again while
+its line still has a fill slot or a queued miss. The line frees within T_R, or after its queue
+wait, but a load that misses the line again between that free and the replay allocates it anew.
+Two warps that spin on a lock line with a load and a FENCE on every pass can do this to the
+store that releases the lock on every pass. We give no bound for that case.
+
+The scheduler checker asserts the order of the wakes within its partition
+(``a_replay_wake_order``) and the count of replays that pass a woken entry
+(``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
+resource (``a_wake_within_units``), and that the first request of a woken store is not refused
+for the write tracker (``a_wt_wake_kept``) and that a tracker hold covers no second line of its
+replay (``a_wt_hold_first_line``). The L1D checker keeps its own count of busy tracker
+entries and asserts that no store is refused for the tracker while the free entries exceed the
+held and reported ones (``a_wt_fresh_room``).
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -781,7 +862,8 @@ LSU and L1D (``sct_dmem_if``)
   The L1D decides in the cycle it raises ``req_ready``: accepted, or refused with
   ``req_refuse`` and the resource. The acceptance reaches the scheduler in the same cycle. A
   refusal, by the L1D or by the LSU's order check, is registered and reaches it one cycle later.
-- Each request carries ``req_held`` when it matches a hold (see Held resources).
+- Each request carries ``req_held`` when it matches an MSHR hold and ``req_wt_held`` when it
+  matches a tracker hold (see Held resources).
 - Load responses carry the whole line with the LSU's tag (64 tags) and a per-beat error mask.
   The LSU keeps each lane's offset in a 64 x 256 RAM and extracts and extends the data.
 - The LSU builds a store's line image and strobes, the highest lane winning a shared byte. The

@@ -589,16 +589,72 @@ lines, the LSU writes back another instruction within two cycles of the trap for
 traps of ``retire_check`` and 7 of the 8 of ``retire_check_refused`` on the Small build, and for
 22 and 20 of the 22 on the Large build.
 
-The latencies are held below what the scheduler checker allows. Its assertion
-``a_replay_woken`` fails when a replay entry waits more than 4,096 cycles. It did so at read
-latency 300 in ``mshr_churn`` on both builds (Large then with two lanes a line), with 16 storing
-warps a CTA at write latency 300 in ``store_burst_large``, and at write latency 600 in
-``store_burst_slow`` on the Large build. In the retire trace of ``mshr_churn`` every waiting
-warp progressed, a gather by one line a wake, so an instruction refused behind a 32-line gather
-waited for all of it. The specification gives no bound on that wait. The test list keeps these
-settings as ``mshr_churn_long`` and ``mshr_churn_long_large`` (read latency 300),
-``store_burst_wide_large`` (16 warps a CTA, write latency 300) and ``store_burst_slow_long``
-(Large, write latency 600). They fail at that assertion and are in the known issues.
+Longer latencies are run as ``mshr_churn_long`` and ``mshr_churn_long_large`` (read latency
+300), ``store_burst_wide_large`` (16 storing warps a CTA, write latency 300) and
+``store_burst_slow_long`` (Large, write latency 600). A warp then keeps replay entries for
+several thousand cycles, because a gather or a scattered store moves on by one line a wake and
+every waiter gets one wake in turn. The checkers hold these runs to the bound of the
+microarchitecture notes (Refusal, replay and wake-up, Bound on the wait), which counts units
+freed and replays rather than cycles (``a_wake_within_units``, ``a_wt_wake_kept``,
+``a_replay_wake_order`` and ``a_replay_passed``). The L1D checker asserts that no store is
+refused for the write tracker while it has free entries beyond the held and just freed ones
+(``a_wt_fresh_room``).
+
+``store_track_fill`` (Small) stores one byte a lane to 24 lines of each of the 8 warps, one beat
+a line, at write latency 600. The 192 lines fill the 48-entry tracker four times over, and the
+kernel bounds CYCLES at 3,900, four tracker turns of about 650 cycles with one more for the
+launch and the first fill and one spare. A tracker that lost its free entries to the waiters
+would take a write latency for each line after the first fill.
+
+The LSU first refused fresh stores itself behind the write tracker's waiters. That rule
+lengthened the store kernels slightly against the RTL before it, with the cycle bound of the
+scheduler checker left out. The first two columns were taken on the RTL before the LSU was split
+and the L1D had fill slots. The third is the current RTL, where a woken store holds a tracker
+entry instead and the L1D keeps the entries beyond the held ones open to fresh stores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles with the LSU rule
+     - Cycles with held entries
+   * - ``store_burst``
+     - 12,396
+     - 12,635
+     - 12,670
+   * - ``store_burst_slow`` (Small)
+     - 7,791
+     - 8,036
+     - 7,895
+   * - ``store_burst_large``
+     - 14,476
+     - 14,968
+     - 14,905
+   * - ``store_burst_wide_large``
+     - 31,901
+     - 33,619
+     - 33,767
+   * - ``store_burst_slow_long``
+     - 15,974
+     - 16,072
+     - 15,925
+
+Every column gives the cycle counts of the test summaries printed by the top-level runner
+(``make top``).
+
+On copies of the RTL with one fault each, run on the Small build, ``a_wt_wake_kept`` fired in
+``store_burst``, ``store_burst_slow``, ``abort_wake`` and ``store_track_fill`` when the L1D let a
+fresh store take a tracker entry held for a woken store, ``a_wt_fresh_room`` fired in the same
+four when the L1D refused a fresh store while one entry beyond the held ones was free,
+``a_wt_hold_first_line`` fired in ``store_burst`` and ``store_burst_slow`` when a tracker hold
+lasted to the last line of its replay,
+``a_replay_wake_order`` fired in ``mshr_churn`` and
+``store_burst`` when the LSU woke the youngest waiter first, and ``a_wake_within_units`` fired in
+both when the LSU woke one waiter fewer than the units freed. A replay pick by lowest warp index
+passed ``mshr_churn``, ``mshr_churn_long``, ``store_burst`` and ``retire_check_refused``, so
+``a_replay_passed`` was not seen to fire, and that fault is caught by the scheduler's unit
+testbench alone.
 
 Each kernel was seen to fail when a copy of the harness's AXI slave flipped one byte of a write
 burst into its checked words (``retire_check``, ``store_burst``) or of a read beat of a gathered

@@ -270,6 +270,68 @@ module sct_lsu_order
   // An allocation given back stays reserved until the next waiter holds it.
   assign dmem.held_count = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
 
+  // HELD TRACKER ENTRIES
+  // A woken store holds a tracker entry until the first request of its replay is decided, so
+  // the hold covers the first line only and a second line of the store is a fresh request.
+  logic     [NUM_WARPS-1:0] wt_hold_q;
+  mem_seq_t                 wt_hold_seq_q   [NUM_WARPS];
+  logic     [NUM_WARPS-1:0] wt_hold_wake;
+  logic     [NUM_WARPS-1:0] wt_hold_drop;
+  logic                     wt_hold_arrive;
+  logic                     wt_hold_decided;
+  logic     [NUM_WARPS-1:0] wt_hold_set;
+  logic     [NUM_WARPS-1:0] wt_hold_end;
+  logic     [ HELD_W-1:0]   wt_held_count_q;
+  logic     [ HELD_W-1:0]   wt_held_base;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      wt_hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_WTRACK) && !drop_warp_i[w];
+      wt_hold_drop[w] = wt_hold_q[w] && drop_warp_i[w];
+    end
+    if (init_valid_i) begin
+      wt_hold_wake[init_warp_i] = 1'b0;
+      wt_hold_drop[init_warp_i] = wt_hold_q[init_warp_i];
+    end
+  end
+
+  assign wt_hold_decided = req_go_i && dmem.req_ready && wt_hold_q[req_warp_i] &&
+      (req_seq_i == wt_hold_seq_q[req_warp_i]) && !wt_hold_drop[req_warp_i];
+  assign wt_hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_WTRACK) &&
+      !wt_hold_wake[req_warp_i] &&
+      !(init_valid_i && (init_warp_i == req_warp_i));
+
+  always_comb begin
+    wt_hold_set = wt_hold_wake;
+    wt_hold_end = wt_hold_drop;
+    if (wt_hold_arrive) wt_hold_set[req_warp_i] = 1'b1;
+    if (wt_hold_decided) wt_hold_end[req_warp_i] = 1'b1;
+  end
+
+  assign wt_held_base = wt_held_count_q - HELD_W'($countones(wt_hold_drop)) +
+      HELD_W'($countones(wt_hold_wake));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wt_hold_q       <= '0;
+      wt_held_count_q <= '0;
+    end else begin
+      wt_hold_q <= (wt_hold_q & ~wt_hold_end) | wt_hold_set;
+      if (wt_hold_arrive && !wt_hold_decided) wt_held_count_q <= wt_held_base + HELD_W'(1);
+      else if (wt_hold_decided && !wt_hold_arrive) wt_held_count_q <= wt_held_base - HELD_W'(1);
+      else wt_held_count_q <= wt_held_base;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (wt_hold_set[w]) wt_hold_seq_q[w] <= next_q[w];
+    end
+  end
+
+  assign dmem.req_wt_held   = wt_hold_q[req_warp_i] && (req_seq_i == wt_hold_seq_q[req_warp_i]);
+  assign dmem.wt_held_count = wt_held_count_q + HELD_W'(returned_q[WAIT_WTRACK]);
+
   // OLDEST UNACCEPTED NUMBER
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
