@@ -8,7 +8,9 @@ each later change of the architecture (the full-warp LSU input, the divide queue
 pipe, the divide credit, the hold of a fresh MSHR's AR behind a stale one, the turn order of the
 collector's bank reads and moves, several memory instructions per warp, the pipelined shared
 memory on macros, packed FP16 and BF16, the registered launch fields and stage-1 operand
-routing, the LSU's registered allocation counts and store line buffers, the bound on the replay wait) was reviewed the same way, by a reviewer who had only
+routing, the LSU's registered allocation counts and store line buffers, the fill slots of the L1D, the
+matrix multiply-accumulate pipe, the bound on the replay wait, the trap report at retirement and
+the collector's move from the bank outputs) was reviewed the same way, by a reviewer who had only
 the requirements and the change. The table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -715,7 +717,124 @@ not exist yet says so.
      - The assertions in every top-level test and the L1D unit testbench, and the top-level
        tests ``mshr_churn`` and ``mshr_churn_large``, which keep every MSHR busy with refusals
        and replays.
+   * - DR-80
+     - Warp V's miss on line L takes an MSHR and a fill slot. At the last beat the MSHR frees and
+       the slot installs L while V's answer still waits for the writeback port. A thread of warp
+       W stores to word 0 of L (no MSHR, so accepted, and write-evict drops L), then loads word
+       0, misses, merges into the slot and reads the old value.
+     - high
+     - A miss merges into a fill slot only until the slot installs. A store or atomic to a line
+       with a fill slot, installed or not, is refused until the slot frees.
+     - Top-level kernels ``fill_store_reload``, ``fill_store_reload_slow`` and their Large
+       forms (one warp's answer held off by other pipes while another warp stores and reloads the
+       word). L1D unit phase "store against a slot owing answers" and the checker's
+       ``a_write_clear_of_slots`` and ``a_no_install_after_write``.
+   * - DR-81
+     - Warp W's amoadd on word 0 of line L is accepted while warp V's refill of L is in flight.
+       The slot then installs the line read before the atomic, and W's later load hits it.
+     - high
+     - Stores and atomics are both refused on a line with an MSHR, a queued miss or a fill slot,
+       and a load miss to a line with an atomic in flight holds its AR until the response.
+     - Top-level kernels ``atomic_after_miss``, ``atomic_after_miss_mid``,
+       ``atomic_after_miss_slow``, ``atomic_after_miss_held`` and the Large forms, each with the
+       miss first and with the atomic first, at several latencies.
+   * - DR-82
+     - Fill data for 40 slots on single-port macros needs four beat writes and four row reads
+       per line, eight port cycles against four, which caps the copy at 50%.
+     - medium
+     - Four beat banks as deep as the slots. A bank takes one write and one read per line, and
+       the last beat is forwarded so that the whole line is read once.
+     - L1D unit phase "fills at the full R rate with answers held" (every answer and install
+       intact, the next AR of an MSHR within two cycles of its last beat while a miss waits),
+       and ``copy``, ``copy_large``, ``copy_pipelined`` and ``copy_pipelined_large`` at 90% or
+       more.
    * - DR-83
+     - The softfloat cross-check of the matrix oracle with A00 = B00 = 1.0 and C = 2^-24 + 2^-30
+       in RNE: the defined truncation gives 0x3F800000 and a fused multiply-add 0x3F800001, so a
+       correct oracle fails the check.
+     - medium
+     - Both cross-checks (exact rational sum, softfloat fused multiply-add) run only on vectors
+       in which no truncation drops a bit.
+     - The cross-checks at the start of the matrix unit testbench (``unit-mma``), and the
+       worked example of the specification as a directed vector.
+   * - DR-84
+     - BF16 with A00 = 2^-100, B00 = 2^-30, A01 = 2^-126, B10 = 2^-40 and C = +0: the second
+       product is truncated and the sum 2^-130 is an exact subnormal, so "tininess after rounding
+       as for binary32" left UF undefined. Mixed-sign zero addends outside round-down had no
+       sign.
+     - medium
+     - UF is raised when the result is tiny and NX is raised. All-zero addends give -0 only if
+       all are negative, or in round-down if any is, and +0 otherwise.
+     - Worked examples in the specification and directed vectors of both cases in both formats
+       in ``unit-mma``.
+   * - DR-85
+     - With no free fill slot and a warp waiting on ``WAIT_MSHR``, a load merges into a slot in
+       the cycle its last answer leaves. If the merge moved no count, the slot's free would wake
+       the waiter for a unit that does not exist.
+     - medium
+     - No change. A merge into the answering slot keeps that slot's free out of the next
+       cycle's count, so no wake is sent for it. The notes now say so.
+     - L1D unit phase "merge in the install cycle while slots are short" and the checker's
+       ``a_reserved_within_units``.
+   * - DR-86
+     - A slot waits while its answer is held. Then lines with three merged loads arrive every
+       four cycles, and each time the fill engine frees, a last beat is taken directly from R,
+       so the waiting slot is never taken and a fence behind it never ends.
+     - medium
+     - Completed slots wait in a queue of slot numbers and are taken in completion order. The
+       direct take from R is used only when no slot waits, so a waiting slot is taken within 40
+       takes.
+     - L1D unit phase "waiting slots under a stream of four-answer lines", which fails on the
+       RTL before the fix, and the checker's ``a_waiting_slot_bound`` and
+       ``a_engine_takes_waiting``.
+   * - DR-87
+     - A fence invalidates in the cycle in which a slot allocated after the fence started
+       installs its line. If the install won, the line would keep data read before the fence
+       ended.
+     - medium
+     - No change. The install is decided a cycle ahead and checks the stale bit and the
+       invalidation, and in the install cycle the invalidation is applied after the install.
+       The notes now say that the invalidation wins.
+     - L1D unit phases "installs in the invalidation cycle" and "fence race" (traces R of the
+       protocol model), and the checker's ``a_inval_clears_lines`` and
+       ``a_no_install_from_before_inval``.
+   * - DR-88
+     - The copy bandwidth notes gave figures of the L1D before the fill slots beside the text
+       of the new one.
+     - low
+     - The notes give the figures of the final RTL.
+     - ``copy``, ``copy_large``, ``copy_pipelined`` and ``copy_pipelined_large`` with
+       ``--axi-stats``.
+   * - DR-89
+     - While allocation waits for a fill slot, ``MSHR_FULL`` stays low, so the counters do not
+       show that limit.
+     - low
+     - No new counter. The notes say that ``MISS_QUEUED`` still counts the wait and that the
+       cover point ``c_slots_all_busy`` records the case in simulation.
+     - The cover point in the L1D unit testbench and the top-level tests.
+   * - DR-90
+     - A diverged matrix instruction reports its trap when its writeback is first offered, but
+       retires when the collector takes it, two cycles later. A misaligned load of another warp
+       of the CTA retires in between, so dispatch sees the later trap first.
+     - medium
+     - The matrix pipe reports its trap in the cycle the collector takes the writeback, as the
+       LSU does.
+     - The matrix checker's ``a_trap_at_take`` and the trap timing check of ``unit-mma``, and
+       ``mma_illegal`` with the harness check that no trap report comes before its retirement.
+   * - DR-91
+     - The matrix pipe's busy strobe fed no counter.
+     - low
+     - ``MMA_BUSY0`` and ``MMA_BUSY1`` in the register map.
+     - ``mma_peak`` and ``mma_peak_large``, where the harness checks each counter against two
+       cycles per matrix instruction issued.
+   * - DR-92
+     - The interface specification named illegal instructions among the traps found at issue,
+       while the warp-wide rule of the matrix instruction is found in the pipe.
+     - low
+     - The specification lists the warp-wide rule among the traps reported at retirement.
+     - ``mma_illegal`` (a partial-warp matrix instruction followed by other instructions of
+       the warp, compared with the reference model).
+   * - DR-93
      - Large build: both partitions grant a trapping LSU writeback in one cycle, because neither
        writeback register holds one yet, and the collectors take both in the next cycle. The
        single LSU trap port would carry two reports and lose one.
@@ -727,7 +846,7 @@ not exist yet says so.
        ``a_trap_one_retire``, ``a_trap_report_owed``, ``a_trap_reported``).
      - ``trap_sources`` and ``trap_sources_sweep`` on the Large build, which hit
        ``c_trap_both_asks`` and ``c_trap_held_second``.
-   * - DR-84
+   * - DR-94
      - "The lower warp wins" did not say which index is compared. A CTA with warp 0 in slot 3
        and warp 1 in slot 0 gets the wrong report if slots are compared.
      - low
@@ -736,7 +855,7 @@ not exist yet says so.
        Large build can place a CTA's warps in reversed slots.
      - ``trap_slot_order_load_large``, with a tie in one of its 16 CTAs (cover
        ``c_trap_tie_reversed``). A dispatch that ranks by slot fails it.
-   * - DR-85
+   * - DR-95
      - The ALU reported a misaligned jump when its writeback was first offered, not when the
        collector took it.
      - medium
@@ -745,7 +864,7 @@ not exist yet says so.
        in the cycle it is offered, and the two cycles were the same before the change.
      - The ALU assertions in every top-level test, with misaligned jumps in ``misaligned``,
        ``launch_trap`` and the slot order tests.
-   * - DR-86
+   * - DR-96
      - The write tracker fills, one warp is woken and the frees that follow wake nobody. The
        LSU refused every other warp's fresh store while that warp held its wake, although the
        tracker had free entries, so stores could fall to one burst a write latency.
@@ -758,14 +877,14 @@ not exist yet says so.
        bounded at 3,900 cycles on CYCLES), ``store_burst_slow_long`` and
        ``store_burst_wide_large``. The case did not show on the Small build with the earlier
        rule either (3,428 against 3,426 cycles on CYCLES in ``store_track_fill``).
-   * - DR-87
+   * - DR-97
      - Two warps spin on lock line X with a load and a FENCE on every pass. Each fence ends as
        the fill slot of X frees, and the next load misses X again before the woken release
        store replays, so the store is refused for ``WAIT_ORDER`` on every pass.
      - medium
      - No fix. The microarchitecture notes give no bound for this wait.
      - No test. Listed as a known weakness.
-   * - DR-88
+   * - DR-98
      - Read literally, the tracker exemption of the woken instruction covered every line of a
        two-line woken store, so its second line could take an entry freed for another waiter.
      - low
@@ -773,13 +892,41 @@ not exist yet says so.
        second line is a fresh request.
      - Assertion ``a_wt_hold_first_line`` of the LSU checker, which fired in ``store_burst`` and
        ``store_burst_slow`` on a copy of the RTL whose tracker hold lasted to the last line.
-   * - DR-89
+   * - DR-99
      - The notes counted the miss-queue wait in MSHR frees and said that MSHR frees wake
        ordering waiters, while the L1D wakes them only when a fill slot frees.
      - low
      - The notes now count the wait in allocations and name the fill slot free as the only
        ordering wake.
      - Not a change of the RTL.
+   * - DR-100
+     - Units 1 and 2 hold shared loads of one warp that read the same row in cycle t. In t+1
+       unit 1 moves from the bank outputs while unit 2 is held behind it by the order of its
+       warp, and in t+2 the bank outputs carry another unit's row. A collector that wrote the
+       row only into the staging register would move unit 2 with the wrong addresses. A lost
+       move pick or a full staging register fails the same way.
+     - medium
+     - No change to the logic. A unit writes every row it is served into its operand registers
+       in the cycle the row leaves the bank, whether or not it moves, and the notes now say so.
+     - The no-lost-operand proof of ``make formal`` (collector), the collector checker's
+       ``a_move_complete`` and the operand checks of the collector unit testbench, which
+       fail when the bank bypass is removed.
+   * - DR-101
+     - Read literally, "complete once every operand read has been granted" never completes a
+       unit whose row was read for another unit, so it would never strobe ``collected`` and the
+       partition would lose the unit.
+     - low
+     - The notes define a complete unit by the bank read of the row of its last waiting
+       operand, by its own read or by one that serves the same row.
+     - The collector unit testbench, whose units read the same registers, and the
+       ``a_issue_into_free_cu`` assertion of the scheduler checker in every top-level test.
+   * - DR-102
+     - The notes kept figures measured before the earlier move (the dependent-issue spacing and
+       the copy table).
+     - low
+     - The copy table and the FMA figures were measured again on the final RTL.
+     - ``copy``, ``copy_pipelined``, ``copy_large``, ``copy_pipelined_large`` with
+       ``--axi-stats``, and ``fma_peak`` and ``fma_random`` on both builds.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
