@@ -166,9 +166,20 @@ module sct_mma_dot
     end
   end
 
+  // First level of the largest exponent
+  // Taken here beside the multipliers, because the exponent path of stage 1 is short and the
+  // compare tree, the distances and the shift limit do not fit in stage 2 together.
+  align_exp_t [PRODUCTS/2-1:0] pair_exp;
+
+  for (genvar i = 0; i < PRODUCTS / 2; i++) begin : g_pair_exp
+    assign pair_exp[i] = (product_exp[2*i] > product_exp[2*i+1]) ? product_exp[2*i] :
+        product_exp[2*i+1];
+  end
+
   logic [PRODUCTS-1:0][PROD_W-1:0] s1_product_q;
   logic [PRODUCTS-1:0] s1_product_sign_q;
   align_exp_t [PRODUCTS-1:0] s1_product_exp_q;
+  align_exp_t [PRODUCTS/2-1:0] s1_pair_exp_q;
   logic [MANT_W-1:0] s1_c_sig_q;
   logic s1_c_sign_q;
   align_exp_t s1_c_exp_q;
@@ -182,6 +193,7 @@ module sct_mma_dot
       s1_product_q      <= product;
       s1_product_sign_q <= product_sign;
       s1_product_exp_q  <= product_exp;
+      s1_pair_exp_q     <= pair_exp;
       s1_c_sig_q        <= c_sig;
       s1_c_sign_q       <= c_i[31];
       s1_c_exp_q        <= c_exp;
@@ -200,14 +212,11 @@ module sct_mma_dot
   assign addend_exp = {s1_c_exp_q, s1_product_exp_q};
 
   always_comb begin
-    align_exp_t level1 [4];
     align_exp_t level2 [2];
     align_exp_t level3;
-    for (int i = 0; i < 4; i++) begin
-      level1[i] = (addend_exp[2*i] > addend_exp[2*i+1]) ? addend_exp[2*i] : addend_exp[2*i+1];
-    end
     for (int i = 0; i < 2; i++) begin
-      level2[i] = (level1[2*i] > level1[2*i+1]) ? level1[2*i] : level1[2*i+1];
+      level2[i] = (s1_pair_exp_q[2*i] > s1_pair_exp_q[2*i+1]) ? s1_pair_exp_q[2*i] :
+          s1_pair_exp_q[2*i+1];
     end
     level3  = (level2[0] > level2[1]) ? level2[0] : level2[1];
     max_exp = (level3 > addend_exp[ADDENDS-1]) ? level3 : addend_exp[ADDENDS-1];
