@@ -386,10 +386,13 @@ Stages
      - Registered at its end
    * - 1
      - select the row of A and the word of C for the beat, unpack either format to an 11-bit
-       significand and an exponent, eight 11 x 11 multiplies, product exponents, special cases
-     - eight 22-bit products with sign and alignment exponent, C unpacked, the special result
+       significand and an exponent, eight 11 x 11 multiplies, product exponents and the larger
+       exponent of each pair of products, special cases
+     - eight 22-bit products with sign and alignment exponent, the four pair maxima, C unpacked,
+       the special result
    * - 2
-     - largest alignment exponent E of the nonzero addends, shift amount E - x of each addend
+     - largest alignment exponent E of the nonzero addends from the pair maxima and C, shift
+       amount E - x of each addend
      - shift amounts (saturated at 28), E
    * - 3
      - align the nine addends to the grid 2^(E-27), truncation sticky, invert the negative
