@@ -93,7 +93,8 @@ non-zero, with no other warp able to raise it.
        waits a cycle for the collector while the other partition asks for a trapping grant. The
        LSU checker asserts one trapping grant and one report at a time, and the harness fails a
        trapping retirement without its report
-     - ``trap_sources``, ``trap_sources_sweep``
+     - ``trap_sources``, ``trap_sources_sweep``, ``trap_sources_jitter_a``,
+       ``trap_sources_jitter_b``
    * - Warps of one CTA in slots of reversed order (warp 0 in slot 3, warp 1 in slot 0), which
        the placement rules allow on the Large build only, trapping together in 16 CTAs. The
        dispatch checker asserts that the lower warp index in the CTA wins
@@ -208,7 +209,8 @@ is not hit. The tests named are the ones seen to hit each group when it was writ
        crossing; a misaligned trap; trapping sources of both partitions in one cycle
        (``c_trap_both_asks``); a trapping source held while another trapping writeback waits
        (``c_trap_held_second``)
-     - ``smem``, ``smem_add32``, ``line_cross``, ``misaligned``, ``trap_sources`` (Large)
+     - ``smem``, ``smem_add32``, ``line_cross``, ``misaligned``, ``trap_sources_jitter_a`` and
+       ``trap_sources_jitter_b`` (Large)
    * - sct_l1d_chk
      - 32 MSHRs busy; miss queue full; merge into a live MSHR; 48 write-tracker entries; SLVERR
        and DECERR on loads and stores; a fence behind misses
