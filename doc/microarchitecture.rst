@@ -1252,105 +1252,104 @@ refills included. A round is the time from an AR to the next AR on the same ARID
      - ``copy_large``
      - ``copy_pipelined_large``
    * - AXI read data, share of 32 B/cycle
-     - 92.1%
-     - 90.9%
-     - 93.2%
-     - 93.6%
+     - 92.8%
+     - 92.5%
+     - 92.9%
+     - 93.5%
    * - Same, middle 80% of the window
-     - 94.6%
-     - 93.3%
-     - 95.6%
-     - 95.7%
+     - 95.3%
+     - 95.3%
+     - 95.5%
+     - 95.8%
    * - Window, cycles
-     - 35,592
-     - 36,134
-     - 35,170
-     - 35,311
+     - 35,335
+     - 35,528
+     - 35,276
+     - 35,354
    * - R channel busy, first and last tenth
-     - 78.1%, 86.2%
-     - 73.5%, 89.3%
-     - 85.0%, 82.3%
-     - 81.8%, 88.0%
+     - 77.5%, 87.8%
+     - 73.7%, 88.1%
+     - 84.9%, 80.7%
+     - 81.8%, 86.5%
    * - R channel busy, second to ninth tenth
-     - 92.6 to 96.2%
-     - 91.7 to 94.9%
-     - 93.4 to 96.3%
-     - 93.9 to 96.3%
+     - 92.9 to 96.3%
+     - 92.3 to 96.3%
+     - 92.9 to 96.3%
+     - 94.3 to 96.3%
    * - Round, mean (minimum, maximum), cycles
-     - 136.8 (133, 431)
-     - 138.5 (133, 482)
-     - 135.0 (133, 534)
-     - 134.9 (133, 338)
+     - 135.7 (133, 508)
+     - 135.6 (133, 487)
+     - 135.2 (133, 565)
+     - 134.6 (133, 351)
    * - AR to last beat, mean, cycles
+     - 131.4
+     - 131.4
+     - 131.4
      - 131.5
-     - 131.8
-     - 131.4
-     - 131.4
    * - Last beat to next AR, mean, cycles
-     - 5.3
-     - 6.6
-     - 3.6
-     - 3.4
+     - 4.2
+     - 4.2
+     - 3.7
+     - 3.1
    * - Rounds, all
      - 8,160
      - 8,176
      - 8,160
      - 8,224
    * - Rounds with the next AR 2 cycles after the last beat
-     - 6,910
-     - 6,007
-     - 7,578
-     - 7,681
+     - 7,441
+     - 7,493
+     - 7,602
+     - 7,753
    * - Same, 3 or 4 cycles
-     - 370
-     - 631
-     - 99
-     - 89
+     - 175
+     - 189
+     - 59
+     - 76
    * - Same, 5 to 8 cycles
-     - 367
-     - 631
-     - 163
-     - 185
+     - 223
+     - 127
+     - 153
+     - 141
    * - Same, 9 to 16 cycles
-     - 177
-     - 346
-     - 140
-     - 111
+     - 100
+     - 68
+     - 161
+     - 120
    * - Same, more than 16 cycles
-     - 336
-     - 561
-     - 180
-     - 158
+     - 221
+     - 299
+     - 185
+     - 134
    * - REPLAY_MSHR, REPLAY_BEHIND
      - 0, 0
      - 0, 0
-     - 906, 492
-     - 1,105, 581
+     - 1,022, 561
+     - 1,064, 560
    * - REPLAY_WTRACK, REPLAY_ORDER, REPLAY_BANK, REPLAY_PORT
      - 0
      - 0
      - 0
      - 0
    * - MSHR_FULL, cycles
-     - 21,959
-     - 19,133
-     - 23,878
-     - 24,320
+     - 23,472
+     - 23,942
+     - 24,026
+     - 24,573
    * - STALL_SB, cycles (partition 0, 1)
-     - 1,476
-     - 413
-     - 896, 807
-     - 325, 307
+     - 2,179
+     - 655
+     - 754, 623
+     - 399, 485
 
 All four meet the 90% target. In the middle of the run the MSHRs are the limit. They are all
-busy in 53 to 69% of the window, and the mean round of 136.8 cycles in ``copy`` gives at most
-93.6%, against the 142.2 cycles that 90% allows. The rest of the loss is at the two ends of the
+busy in 66 to 70% of the window, and the mean round of 135.7 cycles in ``copy`` gives at most
+94.3%, against the 142.2 cycles that 90% allows. The rest of the loss is at the two ends of the
 window:
 
 - The window opens with the first instruction refill, and the code is fetched line by line as
-  the warps first reach it (four refills in ``copy``, at cycles 25, 505, 741 and 1,234). The first
-  data AR leaves about 190 cycles after the last beat of the first refill, and each later refill
-  stalls the warps that reach its line while their loads drain.
+  the warps first reach it, and each refill stalls the warps that reach its line while their
+  loads drain.
 - After the counter is empty the warps still owe up to one chunk each, and the last round drains
   with fewer than 32 misses in flight.
 
@@ -1362,14 +1361,15 @@ reached 80.0% on the Small build, with 90.1 to 93.1% from the second to the eigh
 Three effects shaped the kernels and can matter for other bandwidth code:
 
 - With eight warps running, a dependent ALU instruction issued 12 to 14 cycles after the one it
-  waited for, so the loop keeps its address arithmetic to one add per chunk.
+  waited for (measured before the collector moved a unit from the bank outputs), so the loop
+  keeps its address arithmetic to one add per chunk.
 - Every instruction with a destination takes a scoreboard entry, so after six loads an ALU
   instruction waits for the oldest load. The setup is therefore done before the first loads.
 - Taking a chunk costs a warp about 40 cycles (divergence, atomic and reconvergence), so it is
   done one chunk ahead and not more often than once per 24 lines.
 
 The tests run with the default greedy-then-oldest issue. In one run of each Small kernel with
-loose round-robin issue (CTRL mode 1) ``copy`` reached 88.6% and ``copy_pipelined`` 82.4%, with
+loose round-robin issue, before the collector moved a unit from the bank outputs, (CTRL mode 1) ``copy`` reached 88.6% and ``copy_pipelined`` 82.4%, with
 mean rounds of 142.2 and 153.2 cycles and nothing refused. We have not traced the cause, and the
 known issues list it.
 

@@ -697,27 +697,27 @@ every run are read over APB at the end and printed on the ``counters`` lines of 
      - Middle 80%
      - Mean MSHR round
    * - ``copy`` (Small)
-     - 92.1%
-     - 94.6%
-     - 136.8 cycles
+     - 92.8%
+     - 95.3%
+     - 135.7 cycles
    * - ``copy_pipelined`` (Small)
-     - 90.9%
-     - 93.3%
-     - 138.5 cycles
+     - 92.5%
+     - 95.3%
+     - 135.6 cycles
    * - ``copy_large`` (Large)
-     - 93.2%
-     - 95.6%
-     - 135.0 cycles
+     - 92.9%
+     - 95.5%
+     - 135.2 cycles
    * - ``copy_pipelined_large`` (Large)
-     - 93.6%
-     - 95.7%
-     - 134.9 cycles
+     - 93.5%
+     - 95.8%
+     - 134.6 cycles
 
-The figures come from ``make test`` lines run alone on the RTL with fill slots. Every read took
-at least 131 cycles from AR to its last beat, and the next AR on the same ARID came at least 2
-cycles after the last beat, so no round was shorter than 133 cycles. A mean round of 142.2
-cycles is the longest that keeps the 32 MSHRs at 90%. All four runs lose most at the ends of the
-window, 73.5% to 85.0% in the first tenth and 82.3% to 89.3% in the last.
+The figures come from one ``make test`` run of the final RTL. Every read took at least 131
+cycles from AR to its last beat, and the next AR on the same ARID came at least 2 cycles after
+the last beat, so no round was shorter than 133 cycles. A mean round of 142.2 cycles is the
+longest that keeps the 32 MSHRs at 90%. All four runs lose most at the ends of the window, 73.7%
+to 84.9% in the first tenth and 80.7% to 88.1% in the last.
 
 Fill slots and line order
 -------------------------
