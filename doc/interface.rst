@@ -234,14 +234,16 @@ The first trap in a CTA aborts it. Its warps stop issuing, its in-flight instruc
 memory requests are allowed to finish, and then its resources are freed and a report of
 status 1 is sent with the warp, lanes, PC and cause of that first trap. If several lanes of
 one instruction trap with the same cause, all of them are in the mask. A lane has one cause, in
-this order: misaligned, shared range, access fault. Lanes of one instruction with different
+this order: an uncorrectable source register, misaligned, shared range, and then an access fault
+or an uncorrectable shared word. Lanes of one instruction with different
 causes may give two reports, and the first one counts. An illegal encoding is reported as cause
 1 even if it also names a register out of range. When two traps of one
 CTA are seen in the same cycle, the trap of the warp with the lower index within the CTA (the
 warp field of the report) wins, whichever warp slots the two warps occupy. Other CTAs are not disturbed.
 Traps found before issue (illegal instruction or register, ECALL, EBREAK, fetch fault) are
 precise: nothing after the trapping instruction issues. Traps found later (misaligned jumps and
-accesses, shared range, access and atomic faults, and a matrix instruction of a partial warp) are reported when the instruction retires, and
+accesses, shared range, access and atomic faults, a matrix instruction of a partial warp, and
+uncorrectable errors) are reported when the instruction retires, and
 instructions of the same warp issued in the meantime may still execute. Within one warp too,
 the first trap is the one whose instruction retires first, which need not be the oldest
 trapping instruction. Stores and atomics of
@@ -300,6 +302,10 @@ APB registers.
    * - 14
      - Launch never fits
      - The launch check above
+   * - 15
+     - Uncorrectable ECC error
+     - A double-bit error in a register lane that the instruction uses, or in a shared-memory
+       word that the lane reads (see Error correction)
 
 Thread instruction set
 ----------------------
@@ -1074,7 +1080,7 @@ takes each event one cycle after the event.
      - STATUS
      - RO
      - [0] idle (no resident CTA and no report waiting), [1] instruction-cache invalidation in progress,
-       [12:8] resident CTAs, [21:16] resident warps
+       [2] shared-memory sweep in progress (see Error correction), [12:8] resident CTAs, [21:16] resident warps
    * - 0x010
      - TRAP_CTA
      - RO
@@ -1204,10 +1210,272 @@ takes each event one cycle after the event.
      - cycles in which the partition's matrix pipe holds a beat of an accepted instruction, two
        for each instruction
 
-Partition 1 counters read zero in the Small build. The C header ``sw/sct_regs.h`` gives the same
-map.
+Partition 1 counters read zero in the Small build. The error-correction registers from 0x200
+are given under Error correction. The C header ``sw/sct_regs.h`` gives the same map.
 
 The instruction-cache invalidation started by CTRL.icache_inval clears every line and makes
 refills in flight at that moment complete without installing their lines. It finishes within
 8 cycles of the write when no refill is in flight, and otherwise when the last of them returns.
 Warps that fetch during it miss and refill again.
+
+Error correction
+----------------
+
+Every 32-bit word of the register banks and of shared memory is stored as a 39-bit codeword of
+one Hsiao (39,32) single-error-correcting, double-error-detecting code. A read corrects a
+single-bit error in the value it delivers and counts it. A double-bit error is detected, counted
+and trapped with cause 15, and its value is never used as if it were good. Every other storage
+of the core has no check bits: the L1D and the instruction cache (data and tags), the
+per-thread PC RAM of convergence, and the tables and queues held in flops.
+
+The code below is built, with its encoder and decoder. Its use in the register banks and shared
+memory, the poison codeword, the sweep and window clear of shared memory, cause 15 and the
+registers of this section are specified but not yet built. The current RTL stores no check bits,
+never raises cause 15, keeps STATUS bit 2 at zero and answers the addresses 0x200 to 0x220 with
+``apb_pslverr_o`` as unmapped addresses.
+
+Code
+~~~~
+
+Bits 0 to 31 of a codeword are the data bits d0 to d31 (bit i of the word is di), and bits 32
+to 38 are the check bits c0 to c6 (codeword bit 32 + j is cj). Each codeword bit has a 7-bit
+column in the check matrix, in which bit j belongs to row j:
+
+- The column of data bit di has three ones. The 32 columns are the 3-of-7 patterns in
+  increasing order of their three row numbers, taken as a sorted triple, leaving out the
+  triples {0, 5, 6}, {1, 5, 6} and {2, 3, 4} (columns 0x61, 0x62 and 0x1C).
+- The column of check bit cj is the unit column with only bit j set.
+
+Rows 0 to 4 therefore cover 14 data bits each, and rows 5 and 6 cover 13.
+
+.. list-table:: Data columns (hex, bit j = row j)
+   :header-rows: 1
+
+   * - Data bits
+     - Columns, in bit order
+   * - d0 to d7
+     - 07, 0B, 13, 23, 43, 0D, 15, 25
+   * - d8 to d15
+     - 45, 19, 29, 49, 31, 51, 0E, 16
+   * - d16 to d23
+     - 26, 46, 1A, 2A, 4A, 32, 52, 2C
+   * - d24 to d31
+     - 4C, 34, 54, 64, 38, 58, 68, 70
+
+.. list-table:: Check matrix rows
+   :header-rows: 1
+
+   * - Row
+     - Data bits covered
+     - Data mask (hex)
+     - Weight
+   * - 0
+     - d0 to d13
+     - 0000_3FFF
+     - 14
+   * - 1
+     - d0 to d4, d14 to d22
+     - 007F_C01F
+     - 14
+   * - 2
+     - d0, d5 to d8, d14 to d17, d23 to d27
+     - 0F83_C1E1
+     - 14
+   * - 3
+     - d1, d5, d9 to d11, d14, d18 to d20, d23, d24, d28 to d30
+     - 719C_4E22
+     - 14
+   * - 4
+     - d2, d6, d9, d12, d13, d15, d18, d21, d22, d25, d26, d28, d29, d31
+     - B664_B244
+     - 14
+   * - 5
+     - d3, d7, d10, d12, d16, d19, d21, d23, d25, d27, d28, d30, d31
+     - DAA9_1488
+     - 13
+   * - 6
+     - d4, d8, d11, d13, d17, d20, d22, d24, d26, d27, d29, d30, d31
+     - ED52_2910
+     - 13
+
+Encoding a word sets each check bit cj to the XOR of the data bits that row j covers (the
+parity of the word ANDed with the row's data mask). The syndrome of a codeword as read is the
+7-bit value s whose bit j is cj XOR the parity of the read data bits of row j. It is the XOR of
+the columns of the codeword bits in error, so a codeword as written has syndrome 0.
+
+A decode gives the data, a corrected flag and an uncorrectable flag:
+
+.. list-table:: Decode outcomes
+   :header-rows: 1
+
+   * - Syndrome
+     - Outcome
+     - Data delivered
+     - Flags
+   * - 0
+     - clean
+     - the read data bits
+     - neither
+   * - equal to the column of codeword bit k (one of the 32 data columns or the 7 unit columns)
+     - single-bit error in bit k, corrected
+     - the read data bits with dk inverted when k < 32, unchanged when k is a check bit
+     - corrected
+   * - any other value, which includes every nonzero syndrome of even weight, the three
+       weight-3 patterns 0x61, 0x62 and 0x1C, the 21 patterns of weight 5, and 0x7F
+     - uncorrectable
+     - the read data bits, unchanged
+     - uncorrectable
+
+Every single-bit error is thus corrected and every double-bit error is flagged uncorrectable.
+
+The poison codeword is data 0 with check bits c0 and c1 set (codeword 0x03_0000_0000, bits 32
+and 33). It is two bits away from the codeword of 0, and its syndrome 0x03 decodes as
+uncorrectable. It is written in place of a result that was computed from a bad value.
+
+Register file
+~~~~~~~~~~~~~
+
+- A register write encodes every lane it writes. Lanes outside its write mask keep their stored
+  codeword bits, with no decode and no re-encoding, so an error in them is neither corrected nor
+  spread. A register reads zero until its first write in the CTA.
+- Every read of a register decodes all 32 lanes. A corrected value is delivered, and the stored
+  codeword is left as it is, so each later read corrects and counts it again until the register
+  is written.
+- An uncorrectable lane poisons the instruction if the instruction uses that lane's value. An
+  instruction uses the lanes of its group in every source it reads, except that a matrix
+  instruction does not use rows of A outside its selected half (see Tile layouts). An
+  uncorrectable lane that the instruction does not use is counted and logged, and has no
+  other effect.
+- A poisoned instruction sends no memory request for any lane, transfers no control (its warp
+  issues nothing more before the abort drops it), and writes the poison codeword into every
+  lane of its destination that it would have written. Its fflags are undefined. It traps with
+  cause 15, and the trap mask holds the lanes in which a source it uses was uncorrectable. It is
+  reported when the instruction retires, like the other traps found after issue.
+- A dependent instruction that reads a poisoned destination is poisoned in turn, so a value
+  computed from a bad register never reaches memory or a branch.
+- A memory instruction reads its registers again at each replay. A replay that finds an
+  uncorrectable source sends no further request. The lines it had already had accepted are
+  performed, and it retires once, with the trap, after they have retired.
+
+Shared memory
+~~~~~~~~~~~~~
+
+- A word store encodes the word it writes, without reading it, so it replaces a bad word with a
+  good one. A sub-word store or an atomic reads the word, corrects it, merges its bytes and
+  writes the word encoded anew, so it also repairs a single-bit error in that word. A load
+  corrects the value it returns and writes nothing back.
+- A lane whose load, sub-word store or atomic reads an uncorrectable word traps with cause 15.
+  The word is not written, so it stays detectable. Lanes of the same instruction that read good
+  words complete. The destination lanes of a load or atomic that read the bad word are written
+  with the poison codeword, and its other lanes with their values.
+- Reads and counts follow the order of shared accesses: a read returns the word as the last
+  write before it left it, bad or good, whether the word comes from the bank or from a write
+  still in flight.
+
+Sweep and window clear
+~~~~~~~~~~~~~~~~~~~~~~
+
+A RAM powers up with random contents, and a read of a word never written would report false
+errors. After every reset, shared memory therefore writes the codeword of zero into every row of
+every bank, one row of all 32 banks per cycle. The sweep takes 512 cycles on the Large build and
+128 on the Small build, starting in the first cycle after the internal reset ends. STATUS bit 2
+reads 1 until it is done, and ``launch_ready_o`` stays low until it is done, for valid and
+invalid descriptors alike. A reset during the sweep starts it again. The register banks need
+no sweep, because a register's lanes are written before they are read (a register reads zero
+until its first write in the CTA).
+
+An aborted CTA may leave a bad word in its window. Before its shared-memory granules are freed,
+its whole window is written with the codeword of zero at one row of all banks per cycle (8
+cycles per KB), and only then is its report sent. A CTA that completes without a trap leaves its
+window as it is. Shared memory is still not initialized at launch. A later CTA on the same
+granules must write a location before reading it, but a sub-word store into a cleared window
+never traps.
+
+Registers
+~~~~~~~~~
+
+The register file and shared memory have one block of registers each. The counts are 32 bits,
+reset to zero, are cleared with the other counters by CTRL.clear, and saturate at 0xFFFF_FFFF
+instead of wrapping. Each word that a read decodes as corrected or as uncorrectable adds one to
+its count (several words in one cycle add their number):
+
+- In the register file, a bank read counts every lane of the row it reads, used by the
+  instruction or not. One bank read serves every operand waiting for the same row, so a register
+  read by n operands of instructions in flight together counts between 1 and n times. The read
+  that a partial write makes to merge its row decodes nothing and counts nothing.
+- In shared memory, a word counts once for every round that reads it, however many lanes it
+  serves. Word stores read nothing and count nothing.
+
+The event log holds one event: the place, syndrome and outcome of one word. When several words
+give events in one cycle, the uncorrectable ones go first, then the lower partition, bank, lane
+and row. The log takes the chosen event when its valid bit is clear or it holds a corrected
+event. A held uncorrectable event is replaced only by another uncorrectable one, so it is kept
+until software clears it. Writing 1 to the valid bit clears it. An event in the same cycle wins,
+and the bit stays set. Counts and log include an event at the latest when the instruction that
+read the word retires.
+
+.. list-table:: Error-correction registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x200
+     - RF_CORRECTED
+     - RO
+     - register-file words read with a corrected error, saturating
+   * - 0x204
+     - RF_UNCORRECTABLE
+     - RO
+     - register-file words read with an uncorrectable error, saturating
+   * - 0x208
+     - RF_LOG_PLACE
+     - RW
+     - [31] valid (write 1 to clear), [28] structure (0), [24] partition, [17:16] bank,
+       [6:0] row (bank row of the register, 0 to 127 Large, 0 to 63 Small)
+   * - 0x20C
+     - RF_LOG_CODE
+     - RO
+     - [31] uncorrectable (0 corrected), [20:16] lane, [14:8] syndrome, [5:0] corrected
+       codeword bit (0 to 38, and 63 for an uncorrectable event)
+   * - 0x210
+     - SM_CORRECTED
+     - RO
+     - shared-memory words read with a corrected error, saturating
+   * - 0x214
+     - SM_UNCORRECTABLE
+     - RO
+     - shared-memory words read with an uncorrectable error, saturating
+   * - 0x218
+     - SM_LOG_PLACE
+     - RW
+     - [31] valid (write 1 to clear), [28] structure (1), [24] partition of the reading warp,
+       [20:16] bank, [8:0] row (the word at shared byte address 128 x row + 4 x bank)
+   * - 0x21C
+     - SM_LOG_CODE
+     - RO
+     - as RF_LOG_CODE, with the lowest lane of the instruction that the round served with the
+       word
+   * - 0x220
+     - ECC_INJECT
+     - RW
+     - [31] armed, [29] double, [28] structure (0 register file, 1 shared memory),
+       [24] partition, [20:16] lane (register file) or bank (shared memory), [13:8] second bit,
+       [5:0] first bit
+
+The fields of a log are meaningful while its valid bit is set, and read zero after reset.
+Partition fields read zero on the Small build.
+
+An injection flips codeword bits of one word as it is written, so that software and a test can
+exercise both outcomes. Writing ECC_INJECT with armed set arms it, and writing it with armed
+clear disarms it. While armed, the next word written to the chosen place gets its first bit
+flipped, and also its second bit when double is set, and armed then reads 0:
+
+- in the register file, the next write in the given partition whose mask holds the given lane,
+  to the codeword of that lane (a poison codeword included);
+- in shared memory, the next word that a store or atomic round writes into the given bank. The
+  sweep and the window clear are never injected.
+
+A bit number above 38 flips nothing, and two equal bit numbers cancel. A write to ECC_INJECT
+while it is armed replaces its fields.

@@ -1429,3 +1429,107 @@ banks cut to 2 KB. The wrapper's ``MACRO`` parameter places such an array on a m
 its size. The pipeline registers of shared memory stay in flops (the waiting and round
 registers, the data stage, the forward register, and the gather and result registers, each
 about 1,000 to 1,600 bits).
+
+Error correction (``rtl/ecc``)
+------------------------------
+
+The code of the interface specification is held in ``sct_ecc_pkg`` as named constants (the seven
+row masks and the 39 columns) with encode, syndrome and bit-position functions. Two
+combinational modules wrap them, and every user of the code instantiates these rather than its
+own copy. They are built and proved (``make formal``, job ``ecc``), but no unit instantiates them
+yet, so the register banks and shared memory still store bare words.
+
+.. list-table:: ``sct_ecc_enc``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``data_i[31:0]``
+     - in
+     - the word to store
+   * - ``code_o[38:0]``
+     - out
+     - its codeword, data in bits 31:0 and check bits c0 to c6 in bits 38:32
+
+.. list-table:: ``sct_ecc_dec``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``code_i[38:0]``
+     - in
+     - a codeword as read
+   * - ``data_o[31:0]``
+     - out
+     - the data bits, with a single-bit data error inverted
+   * - ``corrected_o``
+     - out
+     - the syndrome equals one of the 39 columns
+   * - ``uncorrectable_o``
+     - out
+     - the syndrome is nonzero and equals no column
+   * - ``syndrome_o[6:0]``
+     - out
+     - the syndrome
+
+``corrected_o`` and ``uncorrectable_o`` are never high together. The position of a corrected bit,
+which only the event log needs, is computed once from the logged syndrome with the package's
+position function rather than in every lane's decoder.
+
+Placement
+~~~~~~~~~
+
+- Register file. A bank row grows from 1,024 to 1,248 bits (32 lanes of 39). The check bits of a
+  row sit beside its data in a fifth column of macros, so a bank still does one access per
+  cycle: 2 x 5 macros of 64 x 256 per bank on the Large build and 1 x 5 on the Small build.
+- A bank write encodes its 32 lanes after the write arbitration, so there are 32 encoders per
+  bank rather than per writeback port. The merge of a partial write takes the other lanes from
+  the row it has read as raw 39-bit codewords, so it neither decodes nor re-encodes them. A
+  first write merges with zero, and the codeword of zero is zero.
+- Every bank read is decoded by 32 decoders at the bank's output, ahead of the collector units
+  and of the staging register's straight path from the bank. The flags of the lanes of the
+  unit's group mark the operand poisoned, and every lane's flags go to the counts and the log.
+  The read that a merge makes for itself bypasses the decoders.
+- Shared memory. Each bank keeps its 7 check bits a row in a RAM beside its data macros, read
+  and written in the same cycle, and placed on a macro through the wrapper's ``MACRO`` parameter
+  (the Small build uses 128 of its rows).
+- A word store encodes in the round register before the bank write. A sub-word store or atomic
+  decodes the word it has read in D, merges or computes on the corrected word, and encodes the
+  result for its write in D. A load decodes in D before the gather register and writes nothing
+  back. The forward register holds the corrected word with its uncorrectable bit and syndrome,
+  so a round served from it counts and logs as a read of the bank would.
+- One engine in shared memory writes the zero codeword, one row of all 32 banks a cycle, for the
+  reset sweep and for the window of an aborted CTA before dispatch frees its granules.
+
+Stage budget
+~~~~~~~~~~~~
+
+Each check row covers 13 or 14 data bits, so its syndrome bit is an XOR of at most 15 inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Logic
+     - Levels
+   * - Encode
+     - XOR of at most 14 data bits per check bit
+     - 4 XOR2
+   * - Syndrome
+     - XOR of at most 15 codeword bits per syndrome bit
+     - 4 XOR2
+   * - Decode
+     - compare of the syndrome with each of the 39 columns, and the uncorrectable flag
+     - 2
+   * - Correction
+     - XOR of each data bit with its column's match
+     - 1
+
+Syndrome, decode and correction together come to about 250 ps at the slow corner, after the
+macro's clock-to-output of about 220 ps. These are estimates, not yet measured by synthesis. In
+the register file the decode sits between the bank output and the collector units. If the read
+cycle cannot hold it in synthesis of the integrated collector, the decode takes a stage of its
+own after the bank output, which adds a cycle to every collection, and the FMA busy targets must
+then still be met.

@@ -40,6 +40,17 @@
 #define SCT_REG_STALL_EMPTY(p) (0x178u + 4u * (p))
 #define SCT_REG_MMA_BUSY(p)    (0x180u + 4u * (p))
 
+/* Error correction, specified but not yet in the RTL */
+#define SCT_REG_RF_CORRECTED     0x200u
+#define SCT_REG_RF_UNCORRECTABLE 0x204u
+#define SCT_REG_RF_LOG_PLACE     0x208u
+#define SCT_REG_RF_LOG_CODE      0x20Cu
+#define SCT_REG_SM_CORRECTED     0x210u
+#define SCT_REG_SM_UNCORRECTABLE 0x214u
+#define SCT_REG_SM_LOG_PLACE     0x218u
+#define SCT_REG_SM_LOG_CODE      0x21Cu
+#define SCT_REG_ECC_INJECT       0x220u
+
 /* ID fields */
 #define SCT_ID_MAGIC(v)        (((v) >> 16) & 0xFFFFu)
 #define SCT_ID_MAGIC_VALUE     0x5C7Au
@@ -60,6 +71,7 @@
 /* STATUS fields */
 #define SCT_STATUS_IDLE        (1u << 0)
 #define SCT_STATUS_ICACHE_BUSY (1u << 1)
+#define SCT_STATUS_SWEEP       (1u << 2)
 #define SCT_STATUS_CTAS(v)     (((v) >> 8) & 0x1Fu)
 #define SCT_STATUS_WARPS(v)    (((v) >> 16) & 0x3Fu)
 
@@ -67,6 +79,26 @@
 #define SCT_TRAP_VALID         (1u << 31)
 #define SCT_TRAP_CAUSE(v)      (((v) >> 8) & 0xFu)
 #define SCT_TRAP_WARP(v)       ((v) & 0x1Fu)
+
+/* Error-correction log fields */
+#define SCT_ECC_LOG_VALID          (1u << 31)
+#define SCT_ECC_LOG_STRUCTURE(v)   (((v) >> 28) & 0x1u)
+#define SCT_ECC_LOG_PARTITION(v)   (((v) >> 24) & 0x1u)
+#define SCT_ECC_LOG_BANK(v)        (((v) >> 16) & 0x1Fu)
+#define SCT_ECC_LOG_ROW(v)         ((v) & 0x1FFu)
+#define SCT_ECC_LOG_UNCORRECTABLE  (1u << 31)
+#define SCT_ECC_LOG_LANE(v)        (((v) >> 16) & 0x1Fu)
+#define SCT_ECC_LOG_SYNDROME(v)    (((v) >> 8) & 0x7Fu)
+#define SCT_ECC_LOG_BIT(v)         ((v) & 0x3Fu)
+
+/* ECC_INJECT fields */
+#define SCT_ECC_INJECT_ARMED       (1u << 31)
+#define SCT_ECC_INJECT_DOUBLE      (1u << 29)
+#define SCT_ECC_INJECT_SHARED      (1u << 28)
+#define SCT_ECC_INJECT_PARTITION(p) (((p) & 0x1u) << 24)
+#define SCT_ECC_INJECT_PLACE(n)    (((n) & 0x1Fu) << 16)
+#define SCT_ECC_INJECT_SECOND(b)   (((b) & 0x3Fu) << 8)
+#define SCT_ECC_INJECT_FIRST(b)    ((b) & 0x3Fu)
 
 /* Completion status */
 enum sct_done_status {
@@ -90,7 +122,8 @@ enum sct_cause {
   SCT_CAUSE_ECALL = 11,
   SCT_CAUSE_EBREAK = 12,
   SCT_CAUSE_LAUNCH_INVALID = 13,
-  SCT_CAUSE_LAUNCH_NO_FIT = 14
+  SCT_CAUSE_LAUNCH_NO_FIT = 14,
+  SCT_CAUSE_ECC_UNCORRECTABLE = 15
 };
 
 #endif
