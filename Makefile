@@ -44,16 +44,26 @@ ci:
 # LINT
 lint: lint-verilator lint-slang
 
+# The SECDED encoder and decoder are linted as tops of their own until a unit instantiates them.
+# They depend on no build, so Verilator reads them alone. With the core's file list and another
+# top, every parameter of the core's packages would be reported as unused.
+ECC_TOPS := sct_ecc_enc sct_ecc_dec
+ECC_SOURCES := rtl/ecc/sct_ecc_pkg.sv rtl/ecc/sct_ecc_enc.sv rtl/ecc/sct_ecc_dec.sv
+
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "lint verilator $$b"; \
 	  $(VERILATOR) --lint-only -Wall -Irtl -F rtl/sct_$$b.f rtl/lint.vlt --top-module sct_core || exit 1; \
 	done
+	@for top in $(ECC_TOPS); do \
+	  echo "lint verilator $$top"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt $(ECC_SOURCES) --top-module $$top || exit 1; \
+	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "lint slang $$b"; \
-	  $(SLANG) -q -F rtl/sct_$$b.f --top sct_core || exit 1; \
+	  $(SLANG) -q -F rtl/sct_$$b.f --top sct_core $(addprefix --top ,$(ECC_TOPS)) || exit 1; \
 	done
 
 # TESTS

@@ -27,3 +27,7 @@ lint_off -rule UNUSEDPARAM -file "*/pkg/sct_pkg.sv" -match "*AXI_RESP_*"
 // The argument of the half-lane unpack function is reported against sct_fma's own bf16 once the
 // half-lane module is inlined into sct_fma; the two are separate scopes.
 lint_off -rule VARHIDDEN -file "*/fma/sct_fma_half.sv" -match "*'bf16'*"
+
+// The poison codeword is written by the register file and shared memory, which do not store
+// check bits yet; the SECDED checker reads it.
+lint_off -rule UNUSEDPARAM -file "*/ecc/sct_ecc_pkg.sv" -match "*ECC_POISON*"

@@ -4,6 +4,7 @@ fma/sct_fp_pkg.sv
 alu/sct_alu_pkg.sv
 opc/sct_opc_pkg.sv
 lsu/sct_lsu_pkg.sv
+ecc/sct_ecc_pkg.sv
 if/sct_warp_ctl_if.sv
 if/sct_ctx_if.sv
 if/sct_ibuf_if.sv
@@ -28,6 +29,8 @@ if/sct_atom_if.sv
 if/sct_dmem_if.sv
 common/sct_reset_sync.sv
 common/sct_ram_sp.sv
+ecc/sct_ecc_enc.sv
+ecc/sct_ecc_dec.sv
 dispatch/sct_dispatch_fit.sv
 dispatch/sct_dispatch_alloc.sv
 dispatch/sct_dispatch.sv
