@@ -91,7 +91,7 @@ mutants:
 
 # FORMAL
 # Each entry is <folder>:<task>; the bounded latency task of sct_converge runs outside CI.
-FORMAL_JOBS := converge:conserve converge:progress opc:
+FORMAL_JOBS := converge:conserve converge:progress opc: ecc:
 FORMAL_LONG_JOBS := converge:latency
 SBY ?= sby
 
