@@ -6,7 +6,7 @@ written in the testbenches. The top-level tests run kernels on both builds under
 harness and compare every issued instruction, every register result and the final memory
 with the transaction-level reference model. Bound checkers carry the invariants as concurrent
 assertions in every run, and SymbiYosys proves the convergence and collector properties at
-small sizes.
+small sizes and the SECDED code for every word.
 
 Invariants
 ----------
@@ -869,3 +869,40 @@ the full testbench earlier on three of these faults (``a_write_clear_of_slots`` 
      - ``fence race, engine busy, 1`` to ``4`` fail, because the waiting slot installs the old
        word and the load after the fence hits it. The nine runs without the busy engine pass on
        this copy
+
+Error correction
+----------------
+
+The SECDED code is checked on its own, ahead of its use in the register file and shared memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - For every 32-bit word, decoding with no error is clean and returns the word; with one
+       flipped codeword bit it corrects the word and names that bit; with two distinct flipped
+       bits it flags the word uncorrectable and delivers the bits as read; the syndrome is the
+       XOR of the flipped bits' columns; the two flags are never set together; the poison
+       codeword decodes as uncorrectable
+     - sct_ecc_chk, proved by ``make formal`` (job ``ecc``, prove mode, engine ``abc pdr``). The
+       engine proves the properties in every reachable state, so the proof is complete and not
+       bounded by a depth
+   * - The same assertions in simulation, on every single and double flip of 94 words (zero,
+       all ones, the 32 one-hot words and 60 random words)
+     - unit testbench ``ecc_props`` (sct_ecc_chk bound into the testbench)
+   * - The row and column tables of the package describe one matrix, every data column has
+       weight 3, and no two are equal
+     - sct_ecc_chk (``a_transpose``, ``a_weight``, ``a_distinct``), in both of the above
+   * - Encoder and decoder outputs against an independent model of the code written from the
+       matrix of the interface specification, with every single and double error pattern
+     - unit testbench ``ecc``
+
+We saw the proof fail on scratch copies of the decoder outside the repository, one with the
+correction of data bit 0 removed (``a_single``) and one that flags only syndromes of odd weight
+(``a_double``). The testbench ``ecc_props`` failed on the second copy and on one without any
+correction (``a_single``).
+
+The top-level kernels for errors in running kernels (correction, uncorrectable registers and
+shared words, poison, merge writes over bad lanes, the sweep after reset and the injection
+register) wait for the integration of the code and are not written yet.
