@@ -1465,7 +1465,9 @@ read the word retires.
        [5:0] first bit
 
 The fields of a log are meaningful while its valid bit is set, and read zero after reset.
-Partition fields read zero on the Small build.
+Partition fields read zero on the Small build. A register-file bank and row are those of the
+register's place in the banks, which the microarchitecture notes give (section Issue and register
+access) and which depend on the warp slot and granules that dispatch chose.
 
 An injection flips codeword bits of one word as it is written, so that software and a test can
 exercise both outcomes. Writing ECC_INJECT with armed set arms it, and writing it with armed
@@ -1474,8 +1476,8 @@ flipped, and also its second bit when double is set, and armed then reads 0:
 
 - in the register file, the next write in the given partition whose mask holds the given lane,
   to the codeword of that lane (a poison codeword included);
-- in shared memory, the next word that a store or atomic round writes into the given bank. The
-  sweep and the window clear are never injected.
+- in shared memory, the next word that a store or atomic round writes into the given bank,
+  whatever the partition field holds. The sweep and the window clear are never injected.
 
 A bit number above 38 flips nothing, and two equal bit numbers cancel. A write to ECC_INJECT
 while it is armed replaces its fields.
