@@ -1223,8 +1223,8 @@ Error correction
 
 Every 32-bit word of the register banks and of shared memory is stored as a 39-bit codeword of
 one Hsiao (39,32) single-error-correcting, double-error-detecting code. A read corrects a
-single-bit error in the value it delivers and counts it. A double-bit error is detected, counted
-and trapped with cause 15, and its value is never used as if it were good. Every other storage
+single-bit error in the value it delivers and counts it. A double-bit error is detected and
+counted, and an instruction that would use the value traps with cause 15. Every other storage
 of the core has no check bits: the L1D and the instruction cache (data and tags), the
 per-thread PC RAM of convergence, and the tables and queues held in flops.
 
@@ -1354,8 +1354,8 @@ Register file
 - A dependent instruction that reads a poisoned destination is poisoned in turn, so a value
   computed from a bad register never reaches memory or a branch.
 - A memory instruction reads its registers again at each replay. A replay that finds an
-  uncorrectable source sends no further request. The lines it had already had accepted are
-  performed, and it retires once, with the trap, after they have retired.
+  uncorrectable source sends no further request. The lines already accepted are performed, and
+  the instruction retires once, with the trap, after they have retired.
 
 Shared memory
 ~~~~~~~~~~~~~
@@ -1368,9 +1368,9 @@ Shared memory
   The word is not written, so it stays detectable. Lanes of the same instruction that read good
   words complete. The destination lanes of a load or atomic that read the bad word are written
   with the poison codeword, and its other lanes with their values.
-- Reads and counts follow the order of shared accesses: a read returns the word as the last
-  write before it left it, bad or good, whether the word comes from the bank or from a write
-  still in flight.
+- A read sees the word as the last write before it in the order of shared accesses left it,
+  bad or good, even while that write is still in flight, and it is counted and logged as a
+  read of the bank.
 
 Sweep and window clear
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1409,8 +1409,8 @@ its count (several words in one cycle add their number):
 The event log holds one event: the place, syndrome and outcome of one word. When several words
 give events in one cycle, the uncorrectable ones go first, then the lower partition, bank, lane
 and row. The log takes the chosen event when its valid bit is clear or it holds a corrected
-event. A held uncorrectable event is replaced only by another uncorrectable one, so it is kept
-until software clears it. Writing 1 to the valid bit clears it. An event in the same cycle wins,
+event, and an uncorrectable event replaces any held event. A corrected event therefore never
+hides an uncorrectable one that software has not cleared. Writing 1 to the valid bit clears it. An event in the same cycle wins,
 and the bit stays set. Counts and log include an event at the latest when the instruction that
 read the word retires.
 
@@ -1451,7 +1451,8 @@ read the word retires.
      - SM_LOG_PLACE
      - RW
      - [31] valid (write 1 to clear), [28] structure (1), [24] partition of the reading warp,
-       [20:16] bank, [8:0] row (the word at shared byte address 128 x row + 4 x bank)
+       [20:16] bank, [8:0] row (the word at byte 128 x row + 4 x bank of the whole shared memory,
+       not of the CTA's window)
    * - 0x21C
      - SM_LOG_CODE
      - RO
