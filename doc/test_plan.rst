@@ -895,13 +895,21 @@ The SECDED code is checked on its own, ahead of its use in the register file and
        weight 3, and no two are equal
      - sct_ecc_chk (``a_transpose``, ``a_weight``, ``a_distinct``), in both of the above
    * - Encoder and decoder outputs against an independent model of the code written from the
-       matrix of the interface specification, with every single and double error pattern
+       matrix of the interface specification: 4,068 encodes (zero, all ones, alternating bits,
+       the one-hot and one-cold words and 4,000 random words), and 26,011 decodes with data,
+       both flags and syndrome compared. These are 2,002 clean words, all 39 single-bit errors
+       on 66 words each, all 741 double-bit errors on 18 words each, the poison codeword, all
+       128 syndromes through the check bits on 32 words each, and 4,000 random patterns of 3 to
+       39 flipped bits. The model first checks the tables of the specification against each
+       other and against its stated properties, and the testbench fails when a single or double
+       pattern met fewer than 8 words
      - unit testbench ``ecc``
 
 We saw the proof fail on scratch copies of the decoder outside the repository, one with the
 correction of data bit 0 removed (``a_single``) and one that flags only syndromes of odd weight
 (``a_double``). The testbench ``ecc_props`` failed on the second copy and on one without any
-correction (``a_single``).
+correction (``a_single``). The testbench ``ecc`` failed on two copies with one bit of a row mask
+flipped in the package (d1 left out of row 3, d0 added to row 6), under both simulators.
 
 The top-level kernels for errors in running kernels (correction, uncorrectable registers and
 shared words, poison, merge writes over bad lanes, the sweep after reset and the injection
