@@ -54,6 +54,23 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@$(PYTHON) tools/synth_report.py $(BUILD)/synth/$* $*
 
+# The SECDED encoder and decoder alone against the codec budget of syn/sct_ecc.sdc. The target
+# reports the latest arrival at each output group and judges nothing.
+ECC_CODEC_TOPS := sct_ecc_enc sct_ecc_dec
+
+.PHONY: synth-ecc
+
+synth-ecc:
+	@for top in $(ECC_CODEC_TOPS); do \
+	  out=$(BUILD)/synth/ecc/$$top; rm -rf $$out && mkdir -p $$out; \
+	  $(GATESYN) tools/synth.tcl small $(abspath $(BUILD))/synth/ecc/$$top 1 $$top $(abspath syn/sct_ecc.sdc) \
+	    > $$out/synth.log 2>&1 || { tail -20 $$out/synth.log; exit 1; }; \
+	  grep -q "arrival at" $$out/paths.txt || { echo "synth-ecc: no path report for $$top"; exit 1; }; \
+	  echo "synth-ecc $$top: $$(grep '^cells' $$out/results.txt), $$(grep '^worst slack' $$out/results.txt) ps"; \
+	  awk '/arrival at/ {name=$$4; sub(/\[.*/, "", name); if (!(name in seen)) {seen[name]=1; print "  " name ": " $$1 " ps"}}' \
+	    $$out/paths.txt; \
+	done
+
 # LAYOUT
 # Each unit of the small build is synthesized alone, laid out by the stock flow under laypnr,
 # and its routed netlist is proved against the RTL. syn/layout/pnr_report.py judges the runs.

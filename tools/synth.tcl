@@ -1,8 +1,11 @@
-lassign $argv build out threads top
+lassign $argv build out threads top sdc
 if {$top eq ""} {
   set top sct_core
 }
 set root [file normalize [file join [file dirname [info script]] ..]]
+if {$sdc eq ""} {
+  set sdc $root/syn/sct_core.sdc
+}
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set units {sct_dispatch sct_fetch sct_converge sct_sched sct_opc sct_alu sct_fma sct_sfu sct_lsu sct_l1d sct_regs}
 set macros {fakeram7_64x256 fakeram7_256x256 fakeram7_256x32}
@@ -46,7 +49,7 @@ if {$top eq "sct_core"} {
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 set_layout_estimate -figures {wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3}
-read_sdc $root/syn/sct_core.sdc
+read_sdc $sdc
 
 # A unit alone keeps its stages for the equivalence check of its layout.
 if {$top eq "sct_core"} {
