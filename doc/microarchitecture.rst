@@ -1506,30 +1506,36 @@ Placement
 Stage budget
 ~~~~~~~~~~~~
 
-Each check row covers 13 or 14 data bits, so its syndrome bit is an XOR of at most 15 inputs.
+Each check row covers 13 or 14 data bits, so its syndrome bit is an XOR of at most 15 inputs,
+four levels of XOR2. Our budget for the decode was about 250 ps at the slow corner (syndrome,
+column compare and correction), after the macro's clock-to-output of about 220 ps. ``make
+synth-ecc`` times the encoder and decoder alone against that budget, from ports to ports, with
+ideal wires:
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
+   * - Output
      - Logic
-     - Levels
-   * - Encode
+     - Latest arrival
+   * - Encoder ``code_o``
      - XOR of at most 14 data bits per check bit
-     - 4 XOR2
-   * - Syndrome
-     - XOR of at most 15 codeword bits per syndrome bit
-     - 4 XOR2
-   * - Decode
-     - compare of the syndrome with each of the 39 columns, and the uncorrectable flag
-     - 2
-   * - Correction
-     - XOR of each data bit with its column's match
-     - 1
+     - 161 ps
+   * - Decoder ``data_o``
+     - syndrome, compare with the 32 data columns, XOR into the data bit
+     - 372 ps
+   * - Decoder ``corrected_o``
+     - syndrome, compare with all 39 columns, OR of the matches
+     - 413 ps
+   * - Decoder ``uncorrectable_o``
+     - the same, and a nonzero syndrome
+     - 422 ps
 
-Syndrome, decode and correction together come to about 250 ps at the slow corner, after the
-macro's clock-to-output of about 220 ps. These are estimates, not yet measured by synthesis. In
-the register file the decode sits between the bank output and the collector units. If the read
-cycle cannot hold it in synthesis of the integrated collector, the decode takes a stage of its
-own after the bank output, which adds a cycle to every collection, and the FMA busy targets must
-then still be met.
+The syndrome takes about 190 ps of these paths. The encoder fits its budget, but the decoder
+misses 250 ps by 122 ps at the data and 172 ps at the flags, so a bank read is decoded about
+590 to 640 ps after the clock edge. Whether the register-file read cycle can still hold the
+decode and the path into the collector units and the staging register is known only from a
+synthesis of the integrated collector. If it cannot, the decode takes a stage of its own after
+the bank output, which adds a cycle to every collection, and the FMA busy targets must then still
+be met. Only the flags need the whole compare, so they can also be registered a cycle after the
+corrected data if the data path fits and the flags do not.
