@@ -84,10 +84,13 @@ package sct_ecc_pkg;
 
   // Codeword column of bit k, for k from 0 to 38.
   function automatic ecc_check_t ecc_column(input ecc_bit_t k);
+    ecc_check_t column;
     if (k < ECC_BIT_W'(ECC_DATA_W)) begin
-      return ECC_DATA_COLUMN[k[4:0]];
+      column = ECC_DATA_COLUMN[k[4:0]];
+    end else begin
+      column = ecc_check_t'(1) << (k - ECC_BIT_W'(ECC_DATA_W));
     end
-    return ecc_check_t'(1) << (k - ECC_BIT_W'(ECC_DATA_W));
+    return column;
   endfunction
 
   // Codeword bit whose column equals the syndrome, or ECC_NO_BIT.
