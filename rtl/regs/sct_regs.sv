@@ -190,17 +190,12 @@ module sct_regs
     event_strobe[CNT_SFU_BUSY0+:2] = sfu_busy;
     event_strobe[CNT_MMA_BUSY0+:2] = mma_busy;
     event_strobe[CNT_BANK_CONFLICT0+:2] = bank_conflict;
-    for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      case (wait_res_e'(r))
-        WAIT_MSHR:   event_strobe[CNT_REPLAY_MSHR] = perf_mem.replay[r];
-        WAIT_WTRACK: event_strobe[CNT_REPLAY_WTRACK] = perf_mem.replay[r];
-        WAIT_ORDER:  event_strobe[CNT_REPLAY_ORDER] = perf_mem.replay[r];
-        WAIT_BANK:   event_strobe[CNT_REPLAY_BANK] = perf_mem.replay[r];
-        WAIT_PORT:   event_strobe[CNT_REPLAY_PORT] = perf_mem.replay[r];
-        WAIT_BEHIND: event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[r];
-        default:     ;
-      endcase
-    end
+    event_strobe[CNT_REPLAY_MSHR] = perf_mem.replay[WAIT_MSHR];
+    event_strobe[CNT_REPLAY_WTRACK] = perf_mem.replay[WAIT_WTRACK];
+    event_strobe[CNT_REPLAY_ORDER] = perf_mem.replay[WAIT_ORDER];
+    event_strobe[CNT_REPLAY_BANK] = perf_mem.replay[WAIT_BANK];
+    event_strobe[CNT_REPLAY_PORT] = perf_mem.replay[WAIT_PORT];
+    event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];
     event_strobe[CNT_MSHR_FULL] = perf_mem.mshr_full;
     event_strobe[CNT_MISS_QUEUED] = perf_mem.miss_queued;
     event_strobe[CNT_STALL_SB0+:2] = stall_sb;
