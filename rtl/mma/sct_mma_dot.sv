@@ -65,6 +65,10 @@ module sct_mma_dot
     return e;
   endfunction
 
+  function automatic align_exp_t larger(input align_exp_t x, input align_exp_t y);
+    return (x > y) ? x : y;
+  endfunction
+
   // Full adder rows of the tree
   function automatic logic [2*SUM_W-1:0] compress(
       input logic [SUM_W-1:0] x, input logic [SUM_W-1:0] y, input logic [SUM_W-1:0] z);
@@ -172,8 +176,7 @@ module sct_mma_dot
   align_exp_t [PRODUCTS/2-1:0] pair_exp;
 
   for (genvar i = 0; i < PRODUCTS / 2; i++) begin : g_pair_exp
-    assign pair_exp[i] = (product_exp[2*i] > product_exp[2*i+1]) ? product_exp[2*i] :
-        product_exp[2*i+1];
+    assign pair_exp[i] = larger(product_exp[2*i], product_exp[2*i+1]);
   end
 
   logic [PRODUCTS-1:0][PROD_W-1:0] s1_product_q;
@@ -214,12 +217,9 @@ module sct_mma_dot
   always_comb begin
     align_exp_t level2 [2];
     align_exp_t level3;
-    for (int i = 0; i < 2; i++) begin
-      level2[i] = (s1_pair_exp_q[2*i] > s1_pair_exp_q[2*i+1]) ? s1_pair_exp_q[2*i] :
-          s1_pair_exp_q[2*i+1];
-    end
-    level3  = (level2[0] > level2[1]) ? level2[0] : level2[1];
-    max_exp = (level3 > addend_exp[ADDENDS-1]) ? level3 : addend_exp[ADDENDS-1];
+    for (int i = 0; i < 2; i++) level2[i] = larger(s1_pair_exp_q[2*i], s1_pair_exp_q[2*i+1]);
+    level3  = larger(level2[0], level2[1]);
+    max_exp = larger(level3, addend_exp[ADDENDS-1]);
   end
 
   for (genvar k = 0; k < ADDENDS; k++) begin : g_shift
