@@ -1,4 +1,5 @@
 #include "sct.inc"
+#include "miss_rounds.inc"
 
 // One line L per round, in four kinds of round (round mod 4):
 //   0, 1: warp 0 loads words 1 to 31 of L, which misses, and lane 0 of warp 2 then runs an
@@ -19,34 +20,10 @@
   .section .text.kernel
   .globl kernel
 kernel:
-  sct.id a0, SCT_ID_TID
-  sct.id a1, SCT_ID_LANE
-  sct.id a2, SCT_ID_WARP
-  la s0, lines
-  li a4, 0
-  li a5, 0
-  li t0, 2
-  beqz a2, reader
-  beq a2, t0, atomic
+  miss_setup atomic
 
   // OTHER WARPS: PIPE AND WRITEBACK LOAD
-  la s1, filler_lines
-  slli t0, a2, 7
-  add s1, s1, t0
-  slli t0, a1, 2
-  add s1, s1, t0
-  li t0, 0x3FC00000
-  fmv.w.x f1, t0
-  li t0, 0x40000000
-  fmv.w.x f2, t0
-  li t0, 0x3E800000
-  fmv.w.x f3, t0
-  mv t1, a1
-  bnez t1, 1f
-  li t1, 1
-1:
-  slli t1, t1, 2
-  add t1, s0, t1
+  miss_filler_setup
 filler_round:
   bar.sync
   andi t0, a4, 2
@@ -55,41 +32,12 @@ filler_round:
   lw t2, 0(t1)
   lw s0, 0(t1)
 5:
-  li t0, TURNS
-1:
-  fmadd.s f4, f1, f2, f3
-  fmadd.s f5, f1, f2, f3
-  mul ra, t0, t0
-  fmadd.s f6, f1, f2, f3
-  fmadd.s f7, f1, f2, f3
-  mul sp, t0, a1
-  lw gp, 0(s1)
-  fmadd.s f8, f1, f2, f3
-  fmadd.s f9, f1, f2, f3
-  mul tp, t0, a2
-  fmadd.s f10, f1, f2, f3
-  fmadd.s f11, f1, f2, f3
-  addi t0, t0, -1
-  bnez t0, 1b
-  add a5, a5, gp
-  add a5, a5, tp
-  add a5, a5, a3
-  add a5, a5, t2
-  add a5, a5, s0
-  addi t1, t1, 128
-  addi a4, a4, 1
-  li t0, ROUNDS
-  bne a4, t0, filler_round
-  j finish
+  miss_filler_work TURNS
+  miss_next_round filler_round, ROUNDS
 
   // WARP 0: THE LOAD OF L
 reader:
-  mv t1, a1
-  bnez t1, 1f
-  li t1, 1
-1:
-  slli t1, t1, 2
-  add t1, s0, t1
+  miss_lane_word
 reader_round:
   bar.sync
   andi t0, a4, 2
@@ -102,11 +50,7 @@ reader_round:
 3:
   lw a3, 0(t1)
   add a5, a5, a3
-  addi t1, t1, 128
-  addi a4, a4, 1
-  li t0, ROUNDS
-  bne a4, t0, reader_round
-  j finish
+  miss_next_round reader_round, ROUNDS
 
   // WARP 2, LANE 0: ATOMIC AND RELOAD OF WORD 0
 atomic:
@@ -139,13 +83,7 @@ atomic_round:
   li t0, ROUNDS
   bne a4, t0, atomic_round
 
-finish:
-  la t0, results
-  slli t1, a0, 2
-  add t0, t0, t1
-  sw a5, 0(t0)
-leave:
-  exit
+  miss_finish
 
   .data
   .align 7
@@ -160,18 +98,7 @@ lines:
   .set round, round + 1
   .endr
 
-  .bss
-  .align 7
-filler_lines:
-  .space THREADS * 4
-reloaded:
-  .space ROUNDS * 8
-results:
-  .space THREADS * 4
-
-  sct_fill filler_lines, THREADS * 4, 84
-  sct_launch kernel, 0, THREADS, 32
-  sct_expect_done 0, 0
+  miss_memory THREADS, ROUNDS * 8, 84
   .set round, 0
   .rept ROUNDS
   sct_expect_word reloaded + 8 * round, 0x00C00000 + (round << 8)
