@@ -61,17 +61,17 @@ module fv_mma
     else held_q <= pipe.valid && !pipe.ready;
   end
 
-  assign pipe.valid   = pipe_valid_i || held_q;
-  assign pipe.warp    = pipe_warp_i;
-  assign pipe.uop     = pipe_uop_i;
-  assign pipe.pc      = pipe_pc_i;
-  assign pipe.mask    = pipe_mask_i;
-  assign pipe.replay  = pipe_replay_i;
-  assign pipe.fcsr    = pipe_fcsr_i;
-  assign pipe.a       = pipe_a_i;
-  assign pipe.b       = pipe_b_i;
-  assign pipe.c       = pipe_c_i;
-  assign pipe_ready_o = reset_seen_q && pipe.ready;
+  assign pipe.valid       = pipe_valid_i || held_q;
+  assign pipe.head.warp   = pipe_warp_i;
+  assign pipe.head.uop    = pipe_uop_i;
+  assign pipe.head.pc     = pipe_pc_i;
+  assign pipe.head.mask   = pipe_mask_i;
+  assign pipe.head.replay = pipe_replay_i;
+  assign pipe.head.fcsr   = pipe_fcsr_i;
+  assign pipe.a           = pipe_a_i;
+  assign pipe.b           = pipe_b_i;
+  assign pipe.c           = pipe_c_i;
+  assign pipe_ready_o     = reset_seen_q && pipe.ready;
 
   // RESET
   // Both copies start from unrelated state, so every output reads as zero until a reset has

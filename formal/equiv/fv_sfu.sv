@@ -48,36 +48,36 @@ module fv_sfu
   // An instruction never reaches the SFU with an empty lane mask. The equivalence check takes
   // no assumptions, so an empty mask on beat 0 out of reset is replaced by lane 0 alone, which
   // leaves every input that the pipe contract allows and no other.
-  assign empty_mask   = rst_ni && pipe_valid_i && !pipe_beat_i && pipe_mask_i == '0;
-  assign pipe_mask    = empty_mask ? lane_mask_t'(1) : pipe_mask_i;
+  assign empty_mask       = rst_ni && pipe_valid_i && !pipe_beat_i && pipe_mask_i == '0;
+  assign pipe_mask        = empty_mask ? lane_mask_t'(1) : pipe_mask_i;
 
-  assign pipe.valid   = pipe_valid_i;
-  assign pipe.beat    = pipe_beat_i;
-  assign pipe.warp    = pipe_warp_i;
-  assign pipe.uop     = pipe_uop_i;
-  assign pipe.pc      = pipe_pc_i;
-  assign pipe.mask    = pipe_mask;
-  assign pipe.replay  = pipe_replay_i;
-  assign pipe.fcsr    = pipe_fcsr_i;
-  assign pipe.a       = pipe_a_i;
-  assign pipe.b       = pipe_b_i;
-  assign pipe.c       = pipe_c_i;
-  assign pipe_ready_o = pipe.ready;
+  assign pipe.valid       = pipe_valid_i;
+  assign pipe.beat        = pipe_beat_i;
+  assign pipe.head.warp   = pipe_warp_i;
+  assign pipe.head.uop    = pipe_uop_i;
+  assign pipe.head.pc     = pipe_pc_i;
+  assign pipe.head.mask   = pipe_mask;
+  assign pipe.head.replay = pipe_replay_i;
+  assign pipe.head.fcsr   = pipe_fcsr_i;
+  assign pipe.a           = pipe_a_i;
+  assign pipe.b           = pipe_b_i;
+  assign pipe.c           = pipe_c_i;
+  assign pipe_ready_o     = pipe.ready;
 
-  assign wb.ready     = wb_ready_i;
-  assign wb_valid_o   = wb.valid;
-  assign wb_warp_o    = wb.warp;
-  assign wb_rd_o      = wb.rd;
-  assign wb_rd_we_o   = wb.rd_we;
-  assign wb_mask_o    = wb.mask;
-  assign wb_whole_o   = wb.whole;
-  assign wb_data_o    = wb.data;
-  assign wb_last_o    = wb.last;
-  assign wb_rclass_o  = wb.rclass;
-  assign wb_fflags_o  = wb.fflags;
-  assign wb_fcsr_we_o = wb.fcsr_we;
-  assign wb_fcsr_o    = wb.fcsr;
-  assign sfu_busy_o   = perf.sfu_busy;
+  assign wb.ready         = wb_ready_i;
+  assign wb_valid_o       = wb.valid;
+  assign wb_warp_o        = wb.warp;
+  assign wb_rd_o          = wb.rd;
+  assign wb_rd_we_o       = wb.rd_we;
+  assign wb_mask_o        = wb.mask;
+  assign wb_whole_o       = wb.whole;
+  assign wb_data_o        = wb.data;
+  assign wb_last_o        = wb.last;
+  assign wb_rclass_o      = wb.rclass;
+  assign wb_fflags_o      = wb.fflags;
+  assign wb_fcsr_we_o     = wb.fcsr_we;
+  assign wb_fcsr_o        = wb.fcsr;
+  assign sfu_busy_o       = perf.sfu_busy;
 
   sct_sfu u_sfu (
       .clk_i (clk_i),

@@ -30,10 +30,10 @@ gold-nomatch empty_mask
 gate-nomatch empty_mask
 gold-nomatch pipe_mask
 gate-nomatch pipe_mask
-gold-nomatch pipe.mask
-gate-nomatch pipe.mask
-gold-nomatch u_sfu.pipe.mask
-gate-nomatch u_sfu.pipe.mask
+gold-nomatch pipe.head
+gate-nomatch pipe.head
+gold-nomatch u_sfu.pipe.head
+gate-nomatch u_sfu.pipe.head
 
 # Interface nets are aliases of the flat ports, so they are left to the ports' partitions.
 gold-nomatch /(u_sfu\.)?(pipe|wb|perf)\..*/

@@ -52,16 +52,16 @@ module sct_alu
   logic        stall;
   logic        div_ready;
 
-  assign in_head.warp    = pipe.warp;
-  assign in_head.func    = alu_func_e'(pipe.uop.func);
-  assign in_head.pc      = pipe.pc;
-  assign in_head.imm     = pipe.uop.imm;
-  assign in_head.mask    = pipe.mask;
-  assign in_head.rd      = pipe.uop.rd;
-  assign in_head.rd_we   = pipe.uop.rd_we;
-  assign in_head.use_imm = pipe.uop.use_imm;
-  assign in_head.rs1     = pipe.uop.rs1;
-  assign in_head.fcsr    = pipe.fcsr;
+  assign in_head.warp    = pipe.head.warp;
+  assign in_head.func    = alu_func_e'(pipe.head.uop.func);
+  assign in_head.pc      = pipe.head.pc;
+  assign in_head.imm     = pipe.head.uop.imm;
+  assign in_head.mask    = pipe.head.mask;
+  assign in_head.rd      = pipe.head.uop.rd;
+  assign in_head.rd_we   = pipe.head.uop.rd_we;
+  assign in_head.use_imm = pipe.head.uop.use_imm;
+  assign in_head.rs1     = pipe.head.uop.rs1;
+  assign in_head.fcsr    = pipe.head.fcsr;
 
   assign in_div          = is_div(in_head.func);
   assign in_ready        = rst_ni && (in_div ? div_ready : !stall);
@@ -70,16 +70,16 @@ module sct_alu
   assign pipe.ready      = in_ready;
   assign perf.alu_busy   = accept;
 
-  assign in_slot         = global_of(PARTITION, pipe.warp);
-  assign pc_imm          = pipe.pc + pipe.uop.imm;
-  assign csr             = word_t'(csr_old(pipe.uop.imm[11:0], pipe.fcsr));
+  assign in_slot         = global_of(PARTITION, pipe.head.warp);
+  assign pc_imm          = pipe.head.pc + pipe.head.uop.imm;
+  assign csr             = word_t'(csr_old(pipe.head.uop.imm[11:0], pipe.head.fcsr));
   assign in_select       = select_of(in_head.func, in_head.use_imm);
 
   for (genvar i = 0; i < HALF_LANES; i++) begin : g_in_lane
     word_t id;
 
     assign id = id_value(
-        pipe.uop.imm[11:0],
+        pipe.head.uop.imm[11:0],
         ctx.ctx[in_slot].cta,
         ctx.ctx[in_slot].cta_threads,
         ctx.ctx[in_slot].warp_in_cta,

@@ -49,12 +49,12 @@ module sct_fma
   logic element;
   out_sel_e out_sel;
 
-  assign rm = (pipe.uop.rm == RM_DYN) ? pipe.fcsr[7:5] : pipe.uop.rm;
-  assign func = fma_func_e'(pipe.uop.func);
-  assign packed_func = pk_func_e'(pipe.uop.func);
-  assign packed_op = pipe.uop.func[5];
-  assign bf16 = pipe.uop.imm[PK_IMM_BF16];
-  assign element = pipe.uop.imm[PK_IMM_ELEMENT];
+  assign rm = (pipe.head.uop.rm == RM_DYN) ? pipe.head.fcsr[7:5] : pipe.head.uop.rm;
+  assign func = fma_func_e'(pipe.head.uop.func);
+  assign packed_func = pk_func_e'(pipe.head.uop.func);
+  assign packed_op = pipe.head.uop.func[5];
+  assign bf16 = pipe.head.uop.imm[PK_IMM_BF16];
+  assign element = pipe.head.uop.imm[PK_IMM_ELEMENT];
 
   always_comb begin
     if (!packed_op) out_sel = OUT_SINGLE;
@@ -70,10 +70,10 @@ module sct_fma
   always_comb begin
     stage_in.valid = accept;
     stage_in.beat = pipe.beat;
-    stage_in.warp = pipe.warp;
-    stage_in.rd = pipe.uop.rd;
-    stage_in.rd_we = pipe.uop.rd_we;
-    stage_in.mask = pipe.mask;
+    stage_in.warp = pipe.head.warp;
+    stage_in.rd = pipe.head.uop.rd;
+    stage_in.rd_we = pipe.head.uop.rd_we;
+    stage_in.mask = pipe.head.mask;
     stage_in.out_sel = out_sel;
   end
 
@@ -96,7 +96,7 @@ module sct_fma
   half_data_t lane_result;
   logic [HALF_LANES-1:0][4:0] lane_flags;
 
-  assign half_func = pk_func_e'(pipe.uop.func & {6{packed_op}});
+  assign half_func = pk_func_e'(pipe.head.uop.func & {6{packed_op}});
   assign last_stage = stage_q[DEPTH-1];
 
   for (genvar l = 0; l < HALF_LANES; l++) begin : g_lane

@@ -63,9 +63,9 @@ module sct_mma
   logic bf16;
   logic half;
 
-  assign rm   = (pipe.uop.rm == RM_DYN) ? pipe.fcsr[7:5] : pipe.uop.rm;
-  assign bf16 = pipe.uop.imm[MMA_IMM_BF16];
-  assign half = pipe.uop.imm[MMA_IMM_HALF];
+  assign rm   = (pipe.head.uop.rm == RM_DYN) ? pipe.head.fcsr[7:5] : pipe.head.uop.rm;
+  assign bf16 = pipe.head.uop.imm[MMA_IMM_BF16];
+  assign half = pipe.head.uop.imm[MMA_IMM_HALF];
 
   // STAGE TRACKING
   stage_t stage_q[DEPTH];
@@ -75,11 +75,11 @@ module sct_mma
   always_comb begin
     stage_in.valid = enter;
     stage_in.beat = beat_q;
-    stage_in.trapped = pipe.mask != '1;
-    stage_in.warp = pipe.warp;
-    stage_in.rd = pipe.uop.rd;
-    stage_in.pc = pipe.pc;
-    stage_in.mask = pipe.mask;
+    stage_in.trapped = pipe.head.mask != '1;
+    stage_in.warp = pipe.head.warp;
+    stage_in.rd = pipe.head.uop.rd;
+    stage_in.pc = pipe.head.pc;
+    stage_in.mask = pipe.head.mask;
   end
 
   always_ff @(posedge clk_i) begin

@@ -442,13 +442,7 @@ module sct_opc
   assign issue.collected = cu_move;
 
   `define SCT_OPC_PIPE_VIEW(IDX, PORT) \
-    assign pipe_head[IDX].warp = PORT.warp; \
-    assign pipe_head[IDX].uop = PORT.uop; \
-    assign pipe_head[IDX].pc = PORT.pc; \
-    assign pipe_head[IDX].mask = PORT.mask; \
-    assign pipe_head[IDX].replay = PORT.replay; \
-    assign pipe_head[IDX].seq = '0; \
-    assign pipe_head[IDX].fcsr = PORT.fcsr; \
+    assign pipe_head[IDX] = opc_head_of(PORT.head); \
     assign pipe_valid[IDX] = PORT.valid; \
     assign pipe_ready[IDX] = PORT.ready; \
     assign pipe_beat[IDX] = PORT.beat; \
@@ -462,19 +456,13 @@ module sct_opc
   `undef SCT_OPC_PIPE_VIEW
 
   // The matrix transfer is a single one of whole rows, shown like the LSU's with its low lanes.
-  assign pipe_head[STAGE_MMA].warp   = to_mma.warp;
-  assign pipe_head[STAGE_MMA].uop    = to_mma.uop;
-  assign pipe_head[STAGE_MMA].pc     = to_mma.pc;
-  assign pipe_head[STAGE_MMA].mask   = to_mma.mask;
-  assign pipe_head[STAGE_MMA].replay = to_mma.replay;
-  assign pipe_head[STAGE_MMA].seq    = '0;
-  assign pipe_head[STAGE_MMA].fcsr   = to_mma.fcsr;
-  assign pipe_valid[STAGE_MMA]       = to_mma.valid;
-  assign pipe_ready[STAGE_MMA]       = to_mma.ready;
-  assign pipe_beat[STAGE_MMA]        = 1'b1;
-  assign pipe_a[STAGE_MMA]           = to_mma.a[HALF_LANES-1:0];
-  assign pipe_b[STAGE_MMA]           = to_mma.b[HALF_LANES-1:0];
-  assign pipe_c[STAGE_MMA]           = to_mma.c[HALF_LANES-1:0];
+  assign pipe_head[STAGE_MMA]  = opc_head_of(to_mma.head);
+  assign pipe_valid[STAGE_MMA] = to_mma.valid;
+  assign pipe_ready[STAGE_MMA] = to_mma.ready;
+  assign pipe_beat[STAGE_MMA]  = 1'b1;
+  assign pipe_a[STAGE_MMA]     = to_mma.a[HALF_LANES-1:0];
+  assign pipe_b[STAGE_MMA]     = to_mma.b[HALF_LANES-1:0];
+  assign pipe_c[STAGE_MMA]     = to_mma.c[HALF_LANES-1:0];
 
   // The LSU transfer is a single beat, shown to the checker as a final beat with its low lanes.
   assign pipe_head[STAGE_LSU].warp   = to_lsu.warp;

@@ -24,10 +24,7 @@ module sct_opc_stage
 
   logic       valid_q;
   logic       beat_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The sequence number is read by the LSU only
   opc_head_t  head_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   fma_route_t route_q;
   half_data_t a_now_q;  // lanes of the beat on offer
   half_data_t b_now_q;
@@ -93,17 +90,12 @@ module sct_opc_stage
   end
 
   // PIPE PORT
-  assign pipe.valid  = valid_q;
-  assign pipe.beat   = beat_q;
-  assign pipe.warp   = head_q.warp;
-  assign pipe.uop    = head_q.uop;
-  assign pipe.pc     = head_q.pc;
-  assign pipe.mask   = head_q.mask;
-  assign pipe.replay = head_q.replay;
-  assign pipe.fcsr   = head_q.fcsr;
-  assign pipe.route  = route_q;
-  assign pipe.a      = a_now_q;
-  assign pipe.b      = b_now_q;
-  assign pipe.c      = c_now_q;
+  assign pipe.valid = valid_q;
+  assign pipe.beat  = beat_q;
+  assign pipe.head  = pipe_head_of(head_q);
+  assign pipe.route = route_q;
+  assign pipe.a     = a_now_q;
+  assign pipe.b     = b_now_q;
+  assign pipe.c     = c_now_q;
 
 endmodule

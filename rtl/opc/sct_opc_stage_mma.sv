@@ -18,10 +18,7 @@ module sct_opc_stage_mma
 );
 
   logic       valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The sequence number is read by the LSU only
   opc_head_t  head_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   warp_data_t a_q;
   warp_data_t b_q;
   warp_data_t c_q;
@@ -49,15 +46,10 @@ module sct_opc_stage_mma
     end
   end
 
-  assign pipe.valid  = valid_q;
-  assign pipe.warp   = head_q.warp;
-  assign pipe.uop    = head_q.uop;
-  assign pipe.pc     = head_q.pc;
-  assign pipe.mask   = head_q.mask;
-  assign pipe.replay = head_q.replay;
-  assign pipe.fcsr   = head_q.fcsr;
-  assign pipe.a      = a_q;
-  assign pipe.b      = b_q;
-  assign pipe.c      = c_q;
+  assign pipe.valid = valid_q;
+  assign pipe.head  = pipe_head_of(head_q);
+  assign pipe.a     = a_q;
+  assign pipe.b     = b_q;
+  assign pipe.c     = c_q;
 
 endmodule

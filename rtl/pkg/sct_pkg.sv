@@ -311,6 +311,16 @@ package sct_pkg;
     lane_mask_t mask;
   } ibuf_entry_t;
 
+  // A collected instruction as a pipe takes it, but for its operands
+  typedef struct packed {
+    lwarp_id_t  warp;
+    uop_t       uop;
+    word_t      pc;
+    lane_mask_t mask;
+    logic       replay;
+    logic [7:0] fcsr;
+  } pipe_head_t;
+
   // CONTROL RESOLUTION
   typedef enum logic [2:0] {
     CTRL_BRANCH   = 3'd0,

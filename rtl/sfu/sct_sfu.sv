@@ -60,9 +60,14 @@ module sct_sfu
         in_b_q[pipe.beat*HALF_LANES+l] <= pipe.b[l];
       end
       if (!pipe.beat) begin
-        in_func_q <= sfu_func_e'(pipe.uop.func);
-        in_rm_q   <= (pipe.uop.rm == RM_DYN) ? pipe.fcsr[7:5] : pipe.uop.rm;
-        in_meta_q <= '{warp: pipe.warp, rd: pipe.uop.rd, rd_we: pipe.uop.rd_we, mask: pipe.mask};
+        in_func_q <= sfu_func_e'(pipe.head.uop.func);
+        in_rm_q <= (pipe.head.uop.rm == RM_DYN) ? pipe.head.fcsr[7:5] : pipe.head.uop.rm;
+        in_meta_q <= '{
+            warp: pipe.head.warp,
+            rd: pipe.head.uop.rd,
+            rd_we: pipe.head.uop.rd_we,
+            mask: pipe.head.mask
+        };
       end
     end
   end
@@ -78,7 +83,7 @@ module sct_sfu
     for (int g = 0; g < GROUPS; g++) group_active[g] = in_meta_q.mask[g*LANES+:LANES] != '0;
     first_group = GROUP_W'(GROUPS - 1);
     for (int g = GROUPS - 2; g >= 0; g--)
-    if (pipe.mask[g*LANES+:LANES] != '0) first_group = GROUP_W'(g);
+    if (pipe.head.mask[g*LANES+:LANES] != '0) first_group = GROUP_W'(g);
     next_group = GROUP_W'(GROUPS - 1);
     for (int g = GROUPS - 2; g >= 0; g--) begin
       if (g > int'(group_q) && group_active[g]) next_group = GROUP_W'(g);

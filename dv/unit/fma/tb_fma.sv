@@ -127,12 +127,12 @@ module tb_fma;
     uop.rd_we = vec_rd_we[w];
     pipe_if.valid = 1'b1;
     pipe_if.beat = beat;
-    pipe_if.warp = vec_warp[w];
-    pipe_if.uop = uop;
-    pipe_if.pc = 32'h1000 + 32'(w) * 4;
-    pipe_if.mask = vec_mask[w];
-    pipe_if.replay = 1'b0;
-    pipe_if.fcsr = {vec_frm[w], 5'(w)};
+    pipe_if.head.warp = vec_warp[w];
+    pipe_if.head.uop = uop;
+    pipe_if.head.pc = 32'h1000 + 32'(w) * 4;
+    pipe_if.head.mask = vec_mask[w];
+    pipe_if.head.replay = 1'b0;
+    pipe_if.head.fcsr = {vec_frm[w], 5'(w)};
     pipe_if.route = route_for(vec_func[w]);
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = vec_a[w][beat*HALF_LANES+l];
@@ -144,7 +144,7 @@ module tb_fma;
   task automatic idle_inputs();
     pipe_if.valid = 1'b0;
     pipe_if.beat  = 1'($urandom_range(0, 1));
-    pipe_if.uop   = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    pipe_if.head.uop   = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     pipe_if.route = fma_route_t'($urandom());
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = $urandom();

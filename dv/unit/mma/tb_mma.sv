@@ -178,25 +178,25 @@ module tb_mma
     uop.rs3_re = 1'b1;
     uop.trap = CAUSE_NONE;
     mma_if.valid = 1'b1;
-    mma_if.warp = vec_warp[i];
-    mma_if.uop = uop;
-    mma_if.pc = 32'h2000 + 32'(i) * 4;
-    mma_if.mask = vec_mask[i];
-    mma_if.replay = 1'b0;
-    mma_if.fcsr = {vec_frm[i], 5'(i * 7)};
+    mma_if.head.warp = vec_warp[i];
+    mma_if.head.uop = uop;
+    mma_if.head.pc = 32'h2000 + 32'(i) * 4;
+    mma_if.head.mask = vec_mask[i];
+    mma_if.head.replay = 1'b0;
+    mma_if.head.fcsr = {vec_frm[i], 5'(i * 7)};
     mma_if.a = vec_a[i];
     mma_if.b = vec_b[i];
     mma_if.c = vec_c[i];
   endtask
 
   task automatic idle_inputs();
-    mma_if.valid  = 1'b0;
-    mma_if.warp   = lwarp_id_t'($urandom());
-    mma_if.uop    = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-    mma_if.pc     = $urandom();
-    mma_if.mask   = $urandom();
-    mma_if.replay = 1'($urandom());
-    mma_if.fcsr   = 8'($urandom());
+    mma_if.valid       = 1'b0;
+    mma_if.head.warp   = lwarp_id_t'($urandom());
+    mma_if.head.uop    = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    mma_if.head.pc     = $urandom();
+    mma_if.head.mask   = $urandom();
+    mma_if.head.replay = 1'($urandom());
+    mma_if.head.fcsr   = 8'($urandom());
     for (int t = 0; t < WARP_SIZE; t++) begin
       mma_if.a[t] = $urandom();
       mma_if.b[t] = $urandom();

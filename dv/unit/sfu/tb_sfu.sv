@@ -108,12 +108,12 @@ module tb_sfu;
     uop.rd_we = vec_rd_we[w];
     pipe_if.valid = 1'b1;
     pipe_if.beat = beat;
-    pipe_if.warp = vec_warp[w];
-    pipe_if.uop = uop;
-    pipe_if.pc = 32'h1000 + 32'(w) * 4;
-    pipe_if.mask = vec_mask[w];
-    pipe_if.replay = 1'b0;
-    pipe_if.fcsr = {vec_frm[w], 5'(w)};
+    pipe_if.head.warp = vec_warp[w];
+    pipe_if.head.uop = uop;
+    pipe_if.head.pc = 32'h1000 + 32'(w) * 4;
+    pipe_if.head.mask = vec_mask[w];
+    pipe_if.head.replay = 1'b0;
+    pipe_if.head.fcsr = {vec_frm[w], 5'(w)};
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = vec_a[w][beat*HALF_LANES+l];
       pipe_if.b[l] = vec_b[w][beat*HALF_LANES+l];
@@ -123,8 +123,8 @@ module tb_sfu;
 
   task automatic idle_inputs();
     pipe_if.valid = 1'b0;
-    pipe_if.beat  = 1'($urandom_range(0, 1));
-    pipe_if.uop   = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    pipe_if.beat = 1'($urandom_range(0, 1));
+    pipe_if.head.uop = uop_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     for (int l = 0; l < HALF_LANES; l++) begin
       pipe_if.a[l] = $urandom();
       pipe_if.b[l] = $urandom();
@@ -200,11 +200,11 @@ module tb_sfu;
     for (int beat = 0; beat < 2; beat++) begin
       @(negedge clk);
       pipe_if.valid = 1'b1;
-      pipe_if.beat  = 1'(beat);
-      pipe_if.warp  = '0;
-      pipe_if.uop   = uop;
-      pipe_if.mask  = mask;
-      pipe_if.fcsr  = '0;
+      pipe_if.beat = 1'(beat);
+      pipe_if.head.warp = '0;
+      pipe_if.head.uop = uop;
+      pipe_if.head.mask = mask;
+      pipe_if.head.fcsr = '0;
       for (int l = 0; l < HALF_LANES; l++) begin
         pipe_if.a[l] = ONE;
         pipe_if.b[l] = THREE;
