@@ -218,13 +218,13 @@ module sct_opc
   bank_t                   issue_bank [NUM_OPS];
   row_t                    issue_row  [NUM_OPS];
 
-  assign issue_head.warp   = issue.warp;
-  assign issue_head.uop    = issue.uop;
-  assign issue_head.pc     = issue.pc;
-  assign issue_head.mask   = issue.mask;
-  assign issue_head.replay = issue.replay;
-  assign issue_head.seq    = issue.seq;
-  assign issue_head.fcsr   = issue.fcsr;
+  assign issue_head.instr.warp   = issue.warp;
+  assign issue_head.instr.uop    = issue.uop;
+  assign issue_head.instr.pc     = issue.pc;
+  assign issue_head.instr.mask   = issue.mask;
+  assign issue_head.instr.replay = issue.replay;
+  assign issue_head.instr.fcsr   = issue.fcsr;
+  assign issue_head.seq          = issue.seq;
 
   assign issue_rs[0]       = issue.uop.rs1;
   assign issue_rs[1]       = issue.uop.rs2;
@@ -382,11 +382,12 @@ module sct_opc
     for (int c = 0; c < NUM_CU; c++) begin
       lsu_behind[c] = 1'b0;
       for (int d = 0; d < NUM_CU; d++) begin
-        if ((d != c) && cu_valid[d] && (cu_head[d].uop.pipe == PIPE_LSU) &&
-            (cu_head[d].warp == cu_head[c].warp) && seq_older(cu_head[d].seq, cu_head[c].seq))
+        if ((d != c) && cu_valid[d] && (cu_head[d].instr.uop.pipe == PIPE_LSU) &&
+            (cu_head[d].instr.warp == cu_head[c].instr.warp) &&
+            seq_older(cu_head[d].seq, cu_head[c].seq))
           lsu_behind[c] = 1'b1;
       end
-      if (issue.valid && (issue.uop.pipe == PIPE_LSU) && (issue.warp == cu_head[c].warp) &&
+      if (issue.valid && (issue.uop.pipe == PIPE_LSU) && (issue.warp == cu_head[c].instr.warp) &&
           seq_older(issue.seq, cu_head[c].seq))
         lsu_behind[c] = 1'b1;
     end
@@ -403,7 +404,7 @@ module sct_opc
   always_comb begin
     for (int q = 0; q < NUM_PIPES; q++) begin
       for (int c = 0; c < NUM_CU; c++) begin
-        move_req[q][c] = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q);
+        move_req[q][c] = cu_complete[c] && cu_head[c].instr.uop.pipe == pipe_e'(q);
       end
     end
     for (int c = 0; c < NUM_CU; c++) begin
@@ -442,7 +443,7 @@ module sct_opc
   assign issue.collected = cu_move;
 
   `define SCT_OPC_PIPE_VIEW(IDX, PORT) \
-    assign pipe_head[IDX] = opc_head_of(PORT.head); \
+    assign pipe_head[IDX] = '{instr: PORT.head, seq: '0}; \
     assign pipe_valid[IDX] = PORT.valid; \
     assign pipe_ready[IDX] = PORT.ready; \
     assign pipe_beat[IDX] = PORT.beat; \
@@ -456,7 +457,7 @@ module sct_opc
   `undef SCT_OPC_PIPE_VIEW
 
   // The matrix transfer is a single one of whole rows, shown like the LSU's with its low lanes.
-  assign pipe_head[STAGE_MMA]  = opc_head_of(to_mma.head);
+  assign pipe_head[STAGE_MMA]  = '{instr: to_mma.head, seq: '0};
   assign pipe_valid[STAGE_MMA] = to_mma.valid;
   assign pipe_ready[STAGE_MMA] = to_mma.ready;
   assign pipe_beat[STAGE_MMA]  = 1'b1;
@@ -465,13 +466,13 @@ module sct_opc
   assign pipe_c[STAGE_MMA]     = to_mma.c[HALF_LANES-1:0];
 
   // The LSU transfer is a single beat, shown to the checker as a final beat with its low lanes.
-  assign pipe_head[STAGE_LSU].warp   = to_lsu.warp;
-  assign pipe_head[STAGE_LSU].uop    = to_lsu.uop;
-  assign pipe_head[STAGE_LSU].pc     = to_lsu.pc;
-  assign pipe_head[STAGE_LSU].mask   = to_lsu.mask;
-  assign pipe_head[STAGE_LSU].replay = to_lsu.replay;
-  assign pipe_head[STAGE_LSU].seq    = to_lsu.seq;
-  assign pipe_head[STAGE_LSU].fcsr   = '0;
+  assign pipe_head[STAGE_LSU].instr.warp   = to_lsu.warp;
+  assign pipe_head[STAGE_LSU].instr.uop    = to_lsu.uop;
+  assign pipe_head[STAGE_LSU].instr.pc     = to_lsu.pc;
+  assign pipe_head[STAGE_LSU].instr.mask   = to_lsu.mask;
+  assign pipe_head[STAGE_LSU].instr.replay = to_lsu.replay;
+  assign pipe_head[STAGE_LSU].instr.fcsr   = '0;
+  assign pipe_head[STAGE_LSU].seq          = to_lsu.seq;
   assign pipe_valid[STAGE_LSU]       = to_lsu.valid;
   assign pipe_ready[STAGE_LSU]       = to_lsu.ready;
   assign pipe_beat[STAGE_LSU]        = 1'b1;
@@ -564,11 +565,11 @@ module sct_opc
   end
 
   assign to_lsu.valid  = lsu_valid_q;
-  assign to_lsu.warp   = lsu_head_q.warp;
-  assign to_lsu.uop    = lsu_head_q.uop;
-  assign to_lsu.pc     = lsu_head_q.pc;
-  assign to_lsu.mask   = lsu_head_q.mask;
-  assign to_lsu.replay = lsu_head_q.replay;
+  assign to_lsu.warp   = lsu_head_q.instr.warp;
+  assign to_lsu.uop    = lsu_head_q.instr.uop;
+  assign to_lsu.pc     = lsu_head_q.instr.pc;
+  assign to_lsu.mask   = lsu_head_q.instr.mask;
+  assign to_lsu.replay = lsu_head_q.instr.replay;
   assign to_lsu.seq    = lsu_head_q.seq;
   assign to_lsu.a      = lsu_a_q;
   assign to_lsu.b      = lsu_b_q;

@@ -73,13 +73,14 @@ module sct_opc_chk
   always_comb begin
     for (int c = 0; c < NUM_CU; c++) begin
       mem_behind[c] = 1'b0;
-      if (cu_valid[c] && (cu_head[c].uop.pipe == PIPE_LSU)) begin
+      if (cu_valid[c] && (cu_head[c].instr.uop.pipe == PIPE_LSU)) begin
         for (int d = 0; d < NUM_CU; d++) begin
-          if ((d != c) && cu_valid[d] && (cu_head[d].uop.pipe == PIPE_LSU) &&
-              (cu_head[d].warp == cu_head[c].warp) && seq_older(cu_head[d].seq, cu_head[c].seq))
+          if ((d != c) && cu_valid[d] && (cu_head[d].instr.uop.pipe == PIPE_LSU) &&
+              (cu_head[d].instr.warp == cu_head[c].instr.warp) &&
+              seq_older(cu_head[d].seq, cu_head[c].seq))
             mem_behind[c] = 1'b1;
         end
-        if (issue_valid && (issue_pipe == PIPE_LSU) && (issue_warp == cu_head[c].warp) &&
+        if (issue_valid && (issue_pipe == PIPE_LSU) && (issue_warp == cu_head[c].instr.warp) &&
             seq_older(issue_seq, cu_head[c].seq))
           mem_behind[c] = 1'b1;
       end
@@ -133,7 +134,7 @@ module sct_opc_chk
     assert property (cu_move[c] |-> cu_valid[c] && cu_need[c] == '0);
 
     a_pipe_known :
-    assert property (cu_valid[c] |-> cu_head[c].uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,
+    assert property (cu_valid[c] |-> cu_head[c].instr.uop.pipe inside {PIPE_ALU, PIPE_FMA, PIPE_SFU,
                                                                   PIPE_LSU, PIPE_MMA});
 
     // Need and grant of the previous cycle
@@ -178,7 +179,7 @@ module sct_opc_chk
     always_comb begin
       stage_open = 1'b0;
       for (int q = 0; q < NUM_PIPES; q++) begin
-        if (cu_head[c].uop.pipe == pipe_e'(q)) stage_open = stage_free[q];
+        if (cu_head[c].instr.uop.pipe == pipe_e'(q)) stage_open = stage_free[q];
       end
     end
 
@@ -201,7 +202,8 @@ module sct_opc_chk
     always_comb begin
       other_move = 1'b0;
       for (int d = 0; d < NUM_CU; d++) begin
-        if (d != c && cu_move[d] && cu_head[d].uop.pipe == cu_head[c].uop.pipe) other_move = 1'b1;
+        if (d != c && cu_move[d] && cu_head[d].instr.uop.pipe == cu_head[c].instr.uop.pipe)
+          other_move = 1'b1;
       end
     end
 
@@ -273,8 +275,8 @@ module sct_opc_chk
 
     always_comb begin
       for (int c = 0; c < NUM_CU; c++) begin
-        want[c]  = cu_complete[c] && cu_head[c].uop.pipe == pipe_e'(q) && !mem_behind[c];
-        moved[c] = cu_move[c] && cu_head[c].uop.pipe == pipe_e'(q);
+        want[c]  = cu_complete[c] && cu_head[c].instr.uop.pipe == pipe_e'(q) && !mem_behind[c];
+        moved[c] = cu_move[c] && cu_head[c].instr.uop.pipe == pipe_e'(q);
       end
     end
 

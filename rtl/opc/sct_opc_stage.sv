@@ -24,7 +24,10 @@ module sct_opc_stage
 
   logic       valid_q;
   logic       beat_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequence number is read by the LSU only
   opc_head_t  head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   fma_route_t route_q;
   half_data_t a_now_q;  // lanes of the beat on offer
   half_data_t b_now_q;
@@ -55,7 +58,7 @@ module sct_opc_stage
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       head_q  <= head_i;
-      route_q <= fma_route_of(head_i.uop.func);
+      route_q <= fma_route_of(head_i.instr.uop.func);
     end
   end
 
@@ -92,7 +95,7 @@ module sct_opc_stage
   // PIPE PORT
   assign pipe.valid = valid_q;
   assign pipe.beat  = beat_q;
-  assign pipe.head  = pipe_head_of(head_q);
+  assign pipe.head  = head_q.instr;
   assign pipe.route = route_q;
   assign pipe.a     = a_now_q;
   assign pipe.b     = b_now_q;

@@ -18,7 +18,10 @@ module sct_opc_stage_mma
 );
 
   logic       valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequence number is read by the LSU only
   opc_head_t  head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   warp_data_t a_q;
   warp_data_t b_q;
   warp_data_t c_q;
@@ -47,7 +50,7 @@ module sct_opc_stage_mma
   end
 
   assign pipe.valid = valid_q;
-  assign pipe.head  = pipe_head_of(head_q);
+  assign pipe.head  = head_q.instr;
   assign pipe.a     = a_q;
   assign pipe.b     = b_q;
   assign pipe.c     = c_q;
