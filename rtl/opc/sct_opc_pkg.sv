@@ -15,13 +15,8 @@ package sct_opc_pkg;
 
   // Everything of an instruction but its operands.
   typedef struct packed {
-    lwarp_id_t  warp;
-    uop_t       uop;
-    word_t      pc;
-    lane_mask_t mask;
-    logic       replay;
+    pipe_head_t instr;
     mem_seq_t   seq;
-    logic [7:0] fcsr;
   } opc_head_t;
 
   // Register slot n of local warp l sits in bank (n + l) mod 4.

@@ -58,7 +58,7 @@ module sct_opc_stage
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       head_q  <= head_i;
-      route_q <= fma_route_of(head_i.uop.func);
+      route_q <= fma_route_of(head_i.instr.uop.func);
     end
   end
 
@@ -93,17 +93,12 @@ module sct_opc_stage
   end
 
   // PIPE PORT
-  assign pipe.valid  = valid_q;
-  assign pipe.beat   = beat_q;
-  assign pipe.warp   = head_q.warp;
-  assign pipe.uop    = head_q.uop;
-  assign pipe.pc     = head_q.pc;
-  assign pipe.mask   = head_q.mask;
-  assign pipe.replay = head_q.replay;
-  assign pipe.fcsr   = head_q.fcsr;
-  assign pipe.route  = route_q;
-  assign pipe.a      = a_now_q;
-  assign pipe.b      = b_now_q;
-  assign pipe.c      = c_now_q;
+  assign pipe.valid = valid_q;
+  assign pipe.beat  = beat_q;
+  assign pipe.head  = head_q.instr;
+  assign pipe.route = route_q;
+  assign pipe.a     = a_now_q;
+  assign pipe.b     = b_now_q;
+  assign pipe.c     = c_now_q;
 
 endmodule

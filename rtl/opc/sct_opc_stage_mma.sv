@@ -49,15 +49,10 @@ module sct_opc_stage_mma
     end
   end
 
-  assign pipe.valid  = valid_q;
-  assign pipe.warp   = head_q.warp;
-  assign pipe.uop    = head_q.uop;
-  assign pipe.pc     = head_q.pc;
-  assign pipe.mask   = head_q.mask;
-  assign pipe.replay = head_q.replay;
-  assign pipe.fcsr   = head_q.fcsr;
-  assign pipe.a      = a_q;
-  assign pipe.b      = b_q;
-  assign pipe.c      = c_q;
+  assign pipe.valid = valid_q;
+  assign pipe.head  = head_q.instr;
+  assign pipe.a     = a_q;
+  assign pipe.b     = b_q;
+  assign pipe.c     = c_q;
 
 endmodule
