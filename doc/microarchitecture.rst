@@ -1481,6 +1481,8 @@ position function rather than in every lane's decoder.
 Placement
 ~~~~~~~~~
 
+The placement below is the design of the integration, which is not yet built.
+
 - Register file. A bank row grows from 1,024 to 1,248 bits (32 lanes of 39). The check bits of a
   row sit beside its data in a fifth column of macros, so a bank still does one access per
   cycle: 2 x 5 macros of 64 x 256 per bank on the Large build and 1 x 5 on the Small build.
