@@ -1337,25 +1337,33 @@ Register file
 
 - A register write encodes every lane it writes. Lanes outside its write mask keep their stored
   codeword bits, with no decode and no re-encoding, so an error in them is neither corrected nor
-  spread. A register reads zero until its first write in the CTA.
+  spread. The exception is a lane that is exited or was never launched, which a write may also
+  cover with a codeword as written, so an error in such a lane may be replaced. A register reads
+  zero until its first write in the CTA.
 - Every read of a register decodes all 32 lanes. A corrected value is delivered, and the stored
   codeword is left as it is, so each later read corrects and counts it again until the register
   is written.
 - An uncorrectable lane poisons the instruction if the instruction uses that lane's value. An
   instruction uses the lanes of its group in every source it reads, except that a matrix
-  instruction does not use rows of A outside its selected half (see Tile layouts). An
-  uncorrectable lane that the instruction does not use is counted and logged, and has no
-  other effect.
+  instruction does not use rows of A outside its selected half (see Tile layouts). A matrix
+  instruction whose group is not a whole warp uses none of its sources, so it traps with cause 1
+  as given under Warp-wide rule and traps and is never poisoned. An uncorrectable lane that the
+  instruction does not use is counted and logged, and has no other effect.
 - A poisoned instruction sends no memory request for any lane, transfers no control (its warp
   issues nothing more before the abort drops it), and writes the poison codeword into every
   lane of its destination that it would have written. Its fflags are undefined. It traps with
   cause 15, and the trap mask holds the lanes in which a source it uses was uncorrectable. It is
   reported when the instruction retires, like the other traps found after issue.
 - A dependent instruction that reads a poisoned destination is poisoned in turn, so a value
-  computed from a bad register never reaches memory or a branch.
-- A memory instruction reads its registers again at each replay. A replay that finds an
-  uncorrectable source sends no further request. The lines already accepted are performed, and
-  the instruction retires once, with the trap, after they have retired.
+  computed from a bad register does not reach memory or a branch while the poison codeword
+  holds. One more flipped bit in a poison codeword, at any codeword bit other than d23 to d31,
+  makes it decode as a corrected value (0 for bits 32 and 33, and otherwise a nonzero word such
+  as 0x1 or 0x4020), which poisons nothing.
+- A memory instruction reads its registers again at each replay, and a replay uses only the
+  lanes it still has to do. A replay that finds one of them uncorrectable sends no further
+  request. The lines already accepted are performed and write their lanes, the lanes still to do
+  are written with the poison codeword, and the instruction retires once, with the trap of those
+  lanes, after the accepted lines have retired.
 
 Shared memory
 ~~~~~~~~~~~~~
@@ -1367,7 +1375,9 @@ Shared memory
 - A lane whose load, sub-word store or atomic reads an uncorrectable word traps with cause 15.
   The word is not written, so it stays detectable. Lanes of the same instruction that read good
   words complete. The destination lanes of a load or atomic that read the bad word are written
-  with the poison codeword, and its other lanes with their values.
+  with the poison codeword, and its other lanes with their values. When other lanes of the
+  instruction trap with an earlier cause (misaligned or shared range), the instruction reports
+  that cause and the lanes that read the bad word are not written.
 - A read sees the word as the last write before it in the order of shared accesses left it,
   bad or good, even while that write is still in flight, and it is counted and logged as a
   read of the bank.
@@ -1475,10 +1485,12 @@ exercise both outcomes. Writing ECC_INJECT with armed set arms it, and writing i
 clear disarms it. While armed, the next word written to the chosen place gets its first bit
 flipped, and also its second bit when double is set, and armed then reads 0:
 
-- in the register file, the next write in the given partition whose mask holds the given lane,
-  to the codeword of that lane (a poison codeword included);
+- in the register file, the next write in the given partition that writes the given lane for
+  the lanes of its group, to the codeword of that lane (a poison codeword included). A lane
+  outside the group is never injected, even when the write also covers it. When several such
+  writes land in one cycle, the one to the lowest bank takes the injection;
 - in shared memory, the next word that a store or atomic round writes into the given bank,
   whatever the partition field holds. The sweep and the window clear are never injected.
 
 A bit number above 38 flips nothing, and two equal bit numbers cancel. A write to ECC_INJECT
-while it is armed replaces its fields.
+while it is armed replaces its fields. ECC_INJECT reads zero after reset, so nothing is armed.

@@ -824,8 +824,9 @@ Trap reports
   collector. A trapping source that loses is not granted, and its partition's writeback
   register loads nothing in that cycle.
 - The instruction retires once, with the lanes that did not trap written back, and gives one
-  report: the lanes of its first cause in the order misaligned, shared range, access fault.
-  Lanes with a later cause are neither written back nor reported.
+  report: the lanes of its first cause in the order uncorrectable source, misaligned, shared
+  range, and access fault or uncorrectable shared word. Lanes with a later cause are neither
+  written back nor reported.
 - A lane of a global instruction that fails the misalignment or shared range check is done at
   its first pass through the address stage. It never reaches memory, is never among a
   refusal's lanes, and counts as accepted for ``accept_valid``. The other lanes of the
@@ -1493,6 +1494,9 @@ The placement below is the design of the integration, which is not yet built.
 - Every bank read is decoded by 32 decoders at the bank's output, ahead of the collector units
   and of the staging register's straight path from the bank. The flags of the lanes of the
   unit's group mark the operand poisoned, and every lane's flags go to the counts and the log.
+  For rs1 of a matrix instruction only the lanes of the selected half of A (lanes 0 to 15 for
+  the low half, 16 to 31 for the high half) count, and a matrix instruction whose group is not
+  all 32 lanes is never poisoned, because its pipe executes nothing of it.
   The read that a merge makes for itself bypasses the decoders.
 - Shared memory. Each bank keeps its 7 check bits a row in a RAM beside its data macros, read
   and written in the same cycle, and placed on a macro through the wrapper's ``MACRO`` parameter
@@ -1500,8 +1504,12 @@ The placement below is the design of the integration, which is not yet built.
 - A word store encodes in the round register before the bank write. A sub-word store or atomic
   decodes the word it has read in D, merges or computes on the corrected word, and encodes the
   result for its write in D. A load decodes in D before the gather register and writes nothing
-  back. The forward register holds the corrected word with its uncorrectable bit and syndrome,
-  so a round served from it counts and logs as a read of the bank would.
+  back. The forward register holds the word as the round in D left it, with the flags and
+  syndrome that a read of the bank would give: the word written, clean unless an injection
+  flipped its bits (the syndrome is then the XOR of the flipped bits' columns), or, when the
+  round did not write because its read was uncorrectable, the word as read with its flags. A
+  round served from it therefore counts and logs as a read of the bank would, and a corrected
+  word that D has written back is not counted again.
 - One engine in shared memory writes the zero codeword, one row of all 32 banks a cycle, for the
   reset sweep and for the window of an aborted CTA before dispatch frees its granules.
 
