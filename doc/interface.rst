@@ -304,8 +304,9 @@ APB registers.
      - The launch check above
    * - 15
      - Uncorrectable ECC error
-     - A double-bit error in a register lane that the instruction uses, or in a shared-memory
-       word that the lane reads (see Error correction)
+     - An uncorrectable codeword (a double-bit error, or the poison codeword) in a register lane
+       that the instruction uses, or in a shared-memory word that the lane reads (see Error
+       correction)
 
 Thread instruction set
 ----------------------
