@@ -214,8 +214,9 @@ of these free at once, and is then taken:
 
 Launches are taken in order. A held descriptor blocks the ones behind it. Allocation takes a
 few cycles plus one cycle per warp, so a 32-warp CTA starts about 70 cycles after it is taken. While the control
-register's enable bit is clear, or an instruction-cache invalidation is in progress, no
-descriptor is taken (the validity check of an offered descriptor still waits).
+register's enable bit is clear, an instruction-cache invalidation is in progress or the
+shared-memory sweep after reset runs (see Error correction), no descriptor is taken (the
+validity check of an offered descriptor still waits).
 
 Each warp starts with every thread at the entry PC and every register reading zero. Warp ``k``
 of the CTA holds threads ``32k`` to ``32k+31``; in the last warp only the threads below the
