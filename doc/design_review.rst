@@ -10,7 +10,8 @@ collector's bank reads and moves, several memory instructions per warp, the pipe
 memory on macros, packed FP16 and BF16, the registered launch fields and stage-1 operand
 routing, the LSU's registered allocation counts and store line buffers, the fill slots of the L1D, the
 matrix multiply-accumulate pipe, the bound on the replay wait, the trap report at retirement and
-the collector's move from the bank outputs) was reviewed the same way, by a reviewer who had only
+the collector's move from the bank outputs, and the error correction of the register file and
+shared memory) was reviewed the same way, by a reviewer who had only
 the requirements and the change. The table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -927,6 +928,178 @@ not exist yet says so.
      - The copy table and the FMA figures were measured again on the final RTL.
      - ``copy``, ``copy_pipelined``, ``copy_large``, ``copy_pipelined_large`` with
        ``--axi-stats``, and ``fma_peak`` and ``fma_random`` on both builds.
+   * - DR-103
+     - The stage budget of the error-correction notes gives the decode about 250 ps after the
+       bank macro's read and concludes that the decoder (372 ps to its data and 422 ps to its
+       flags in ``make synth-ecc``) misses it, so a collection may need a cycle more. A synthesis
+       of the Small collector alone with the core constraints, reporting the worst paths through
+       the read pins of its bank macros, gives 2,296.7 ps of slack on the worst of them (218 ps
+       macro read, then into the write data of a bank). Every path from a bank read into a
+       collector unit or the staging register has at least that slack, so the decode and the
+       poison marking fit with about 1.8 ns to spare, and the 250 ps has no path behind it. The
+       same run gives 741.9 ps on the worst path into the banks' write data, which holds the
+       encoder's 161 ps.
+     - medium
+     - The budget should be the measured slack of the read path with the codec in the collector,
+       and the warning of a decode stage of its own, with the known weakness
+       ``ecc-decode-budget``, should go. Not changed here, because the figure must come from a
+       make target. The runs were scratch runs outside the repository, and the Large build's two
+       macro rows per bank were not timed.
+     - Synthesis of the collector with the codec integrated (planned).
+   * - DR-104
+     - The notes place decode, merge or atomic, and encode in series in stage D of shared memory,
+       with the bank's write enable held off by the uncorrectable flag of the same cycle, and
+       budget none of it. In a synthesis of the Small LSU alone with the core constraints, the
+       worst path through the shared-memory macros' read pins is an atomic's read-modify-write
+       into a bank's write data, with 395.5 ps of slack (a 32-bit ripple adder of about 1.9 ns,
+       chosen for area). The codec adds 372 + 161 = 533 ps to that path, 137.5 ps more than its
+       slack. The path into the forward register (439.4 ps) keeps 67 ps after a decode.
+     - medium
+     - Give stage D a budget in the notes and time the LSU with the codec. A faster adder can
+       recover the time (synthesis estimates about 1,060 ps to spare on the LSU in a build for
+       speed). Otherwise the modified word is written a cycle later, and the forward register must
+       then cover two rounds. Not fixed here.
+     - Synthesis and layout of the LSU with the codec (planned).
+   * - DR-105
+     - x5 holds a double-bit error in lane 3 (injected). ``add x6, x5, x1`` is poisoned, the
+       register-file log holds the row of x5, lane 3 and its syndrome, and x6 gets the poison
+       codeword in all 32 lanes. A dependent of x6 that issues before the abort reaches the
+       scheduler, which the specification allows and its poison rule foresees, reads the row of
+       x6. Its 32 lanes decode as uncorrectable with syndrome 0x03, RF_UNCORRECTABLE rises by 32,
+       and the uncorrectable event replaces the held one, so the log names a row with no fault
+       and the faulty row is lost. A shared load from a bad word does the same to the
+       register-file log and counts, though the fault was in shared memory.
+     - medium
+     - Proposed: a lane read as exactly the poison codeword poisons the instruction as an
+       uncorrectable one does, but is neither counted nor logged (a 39-bit compare per lane
+       beside the decoder, off the data path). A true double error that lands on the poison
+       codeword is then not counted, and the specification must say so. Another choice is a log
+       that keeps its first uncorrectable event until software clears it. Not fixed here, because
+       it adds a decoder output.
+     - Top-level kernel ``ecc_poison_log`` (planned): a double injection, the poisoned
+       instruction and its dependent, with counts and log read after the report.
+   * - DR-106
+     - The poison codeword (data 0 with c0 and c1 set, syndrome 0x03) decoded with each single
+       further flip by a script of this review: 30 of the 39 flips (all but d23 to d31) decode as
+       corrected, with data 0 (c0, c1), a one-hot word from 0x1 to 0x10 (d0 to d4 and c2 to c6),
+       or a two-bit word (d5 to d22, whose syndrome names another data bit). ECC_INJECT injects into poison writes, so a
+       single injection on bit 5 of a poisoned lane makes a dependent ``sw`` store 0x4020 without
+       a trap, against "a value computed from a bad register never reaches memory".
+     - medium
+     - The interface now states the limit. Proposed: a poison codeword of data 0 with all seven
+       check bits set (syndrome 0x7F). Every single further flip then gives a syndrome of weight
+       4 or 6, which stays uncorrectable (0 of 39 in the same script), at the cost of 414 of the
+       741 double flips escaping (15 with the present poison). This changes ``ECC_POISON`` in the
+       package and the poison paragraph of the interface.
+     - A property of the ``ecc`` formal job and unit testbench that every single flip of the
+       poison codeword stays uncorrectable (planned), and top-level kernel ``ecc_poison_flip``
+       (planned).
+   * - DR-107
+     - CTA A (32 KB of shared memory) aborts while CTA C runs 32 lanes of ``amos.add`` on one
+       word, 32 rounds in consecutive cycles that each write bank b in D. The window clear
+       writes one row of all 32 banks a cycle (8 cycles per KB), but the notes do not say how
+       its engine shares the single-ported banks with rounds. A clear cycle that meets C's write
+       in D collides on bank b, and an engine that yields to rounds waits as long as any CTA
+       streams shared accesses, so A's resources and report wait without bound rather than 256
+       cycles. The notes also give no order for the clears of two CTAs that abort together, nor
+       how dispatch learns that a clear has finished.
+     - medium
+     - Proposed: the engine writes a row only in a cycle in which no round writes in D, and the
+       round register starts no round in a cycle in which the engine writes (it is stopped a
+       cycle ahead). A clear of w KB then takes 8w cycles plus one and holds the other CTAs'
+       shared rounds for that time, which the interface should say. Clears run one CTA at a time
+       in the order dispatch asks for them, and dispatch frees the granules and sends the report
+       on the engine's done strobe. Not fixed here.
+     - Top-level kernel ``ecc_clear_busy`` (planned): an abort while another CTA streams shared
+       atomics, with an assertion that no bank takes two accesses in a cycle.
+   * - DR-108
+     - ``fmma.lo`` reads A in rs1 with an uncorrectable lane 20 (row 5 of A, outside the low
+       half). The interface says that the instruction does not use that lane, so it is only
+       counted and logged. The notes marked an operand poisoned from every lane of the unit's
+       group, all 32 for a matrix instruction, so the instruction would trap with cause 15 and
+       write poison into D.
+     - low
+     - The notes now mark rs1 of a matrix instruction from the lanes of its selected half only.
+     - Top-level kernel ``ecc_mma`` (planned): a double injection in a lane of each half of A,
+       under both halves.
+   * - DR-109
+     - A matrix instruction of a diverged group reads a B register with an uncorrectable lane in
+       the group. Cause 1 of the warp-wide rule and cause 15 both applied, with different masks
+       (the group, the bad lane) and different destinations (nothing written, poison written),
+       and the order of causes did not place the matrix cause.
+     - low
+     - A matrix instruction whose group is not a whole warp uses none of its sources, so it traps
+       with cause 1 and is never poisoned (interface and notes).
+     - ``ecc_mma`` (planned), with a diverged group beside the cases of ``mma_illegal``.
+   * - DR-110
+     - ``lds.w`` with lane 3 misaligned (cause 5) and lane 5 reading an uncorrectable word. The
+       interface wrote poison into lane 5 of the destination, while the notes report one cause per
+       instruction, misaligned first, and write no lane with a later cause, so lane 5 kept its old
+       value. The order of the notes also had no cause 15.
+     - low
+     - The interface now says that the lanes that read a bad word are not written when the
+       instruction reports an earlier cause. The notes' order now starts with an uncorrectable
+       source and places an uncorrectable shared word with the access fault.
+     - Top-level kernel ``ecc_smem_trap`` (planned): a misaligned lane and a shared-range lane,
+       each beside a lane on a double-injected word.
+   * - DR-111
+     - 32 lanes of ``amos.add`` on a shared word that holds a single-bit error. The first round
+       corrects, counts once and writes the word anew, and the 31 later rounds read it from the
+       forward register, so the interface counts one corrected word. A forward register that
+       keeps the flags of the read in D, one reading of "the corrected word with its
+       uncorrectable bit and syndrome", counts 32. With a double injection on the first write,
+       the later rounds must see an uncorrectable word that no bank read delivered.
+     - low
+     - The notes now say that the forward register holds the word as its round left it, with the
+       flags of the word written (an injection's flips included), or those of the read when the
+       round did not write.
+     - Top-level kernel ``ecc_smem_forward`` (planned): single and double injection on the first
+       round of a 32-lane atomic, checking SM_CORRECTED, SM_UNCORRECTABLE and the trapped lanes.
+   * - DR-112
+     - ECC_INJECT is armed for partition 0, lane 0. In one cycle the FMA pipe writes a register
+       in bank 1 and the ALU one in bank 2, both with lane 0. "The next write" did not say which
+       one takes the flip, so a test could not know which register to expect it in.
+     - low
+     - The interface now gives the injection to the write to the lowest bank.
+     - Top-level kernel ``ecc_inject`` (planned), with the injection armed while two pipes write
+       back in one cycle.
+   * - DR-113
+     - A CTA of 40 threads, so warp 1 is launched with lanes 0 to 7, and ECC_INJECT armed for lane
+       20. The notes let a whole writeback widen its mask over lanes not launched, so warp 1's
+       first write may or may not take the flip into lane 20, where every later read of the row
+       counts it. The interface also said that lanes outside the write mask keep their codewords,
+       which a widened write does not.
+     - low
+     - The interface now injects only a lane of the instruction's group, and says that a write may
+       also cover an exited or unlaunched lane with a codeword as written.
+     - ``ecc_inject`` (planned), with a partial last warp.
+   * - DR-114
+     - A load over line L0 (lanes 0 to 15) and line L1 (lanes 16 to 31). L0 is accepted and L1
+       refused for an MSHR, and before the replay lane 3 of the address register takes a second
+       error. The interface said that an instruction uses the lanes of its group, so the replay
+       would trap for lane 3, while the notes replay lanes 16 to 31 only and would not see it.
+       Which destination lanes get data and which poison was not given either. ECC_INJECT cannot
+       make the case, because it flips bits only as a register is written and the
+       write-after-read check keeps the source unwritten until acceptance.
+     - low
+     - The interface now says that a replay uses only the lanes it still has to do, that the
+       accepted lines write their lanes and that the lanes still to do get poison.
+     - Top-level kernel ``ecc_replay`` (planned), with a testbench flip in the bank model between
+       the refusal and the replay.
+   * - DR-115
+     - The reset value of ECC_INJECT was not given, so a reset that left it armed would flip a bit
+       of the first register or shared write after reset.
+     - low
+     - The interface now says that ECC_INJECT reads zero after reset.
+     - ``reset_mid_traffic`` with ECC_INJECT armed before the reset and read after it (planned).
+   * - DR-116
+     - Cause 15 was described as a double-bit error, though the poison codeword and patterns of
+       three or more flipped bits with an uncorrectable syndrome raise it too. The section on
+       launches named the enable bit and the invalidation, but not the sweep, among the holds of
+       the launch port.
+     - low
+     - Both corrected in the interface.
+     - Not a change of the design.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
