@@ -1495,4 +1495,6 @@ flipped, and also its second bit when double is set, and armed then reads 0:
   whatever the partition field holds. The sweep and the window clear are never injected.
 
 A bit number above 38 flips nothing, and two equal bit numbers cancel. A write to ECC_INJECT
-while it is armed replaces its fields. ECC_INJECT reads zero after reset, so nothing is armed.
+while it is armed replaces its fields. A write in the cycle in which an injection is made takes
+effect after it, so a write with armed set arms its fields for the next word. ECC_INJECT reads
+zero after reset, so nothing is armed.
