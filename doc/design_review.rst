@@ -1100,6 +1100,13 @@ not exist yet says so.
      - low
      - Both corrected in the interface.
      - Not a change of the design.
+   * - DR-117
+     - Software writes ECC_INJECT with armed set in the cycle in which the injection armed before
+       is made. Whether the new fields stay armed or are consumed by that injection was not given,
+       so a test that re-arms while writes run could not predict the second flip.
+     - low
+     - The interface now says that the write takes effect after the injection of its cycle.
+     - ``ecc_inject`` (planned), re-arming while a stream of register writes runs.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
