@@ -964,6 +964,13 @@ allocate on writes. A store or atomic removes its line from the L1D.
   line that is already cached.
 - An LR or AMO with aq set behaves as if a FENCE followed it: the warp's later loads see the L2
   as it was when the response of the instruction's last lane arrived.
+- A store or atomic is not held back without limit by load misses of other warps to its line.
+  When the L1D refuses it because a refill of the line is in progress (counted in
+  REPLAY_ORDER), it holds the line: load misses of other warps to the line that would start a
+  new refill are refused until the store or atomic is accepted. It is therefore accepted after
+  at most 41 fill slot frees of its own line (the refills in progress at its first refusal, 40
+  fill slots and one queued miss at most), and a load miss refused behind it reads the line
+  after it.
 - LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
   succeeds only if the same thread's reservation on that address is still valid. The L2 must
   clear a thread's reservation on any store or atomic by another thread to the reserved word.
@@ -988,6 +995,10 @@ Wherever two operations meet, the outcome is as follows:
    * - An atomic and a load miss of other warps to one line
      - The load returns a value at least as new as the atomic's result if the atomic was
        acknowledged before the load was issued
+   * - A store or atomic refused for a refill of its line, and later load misses of other warps
+       to that line
+     - The store or atomic reaches the L2 first; a load miss that would start a new refill is
+       refused until it is accepted, and its refill then waits for that access's response
    * - A launch and an APB instruction-cache invalidation
      - The launch waits until the invalidation has finished
    * - Two stores of one thread to one word
@@ -1123,7 +1134,8 @@ takes each event one cycle after the event.
    * - 0x12C
      - REPLAY_ORDER
      - RO
-     - refused by a same-line ordering rule
+     - refused by a same-line ordering rule, load misses refused behind a held store or atomic
+       included
    * - 0x130
      - REPLAY_BANK
      - RO

@@ -685,7 +685,8 @@ refused again for it. An allocation is a free MSHR together with a free fill slo
 - A tracker hold, like an MSHR hold, ends with the decision on the first request of the replay.
   A store of two lines holds an entry for its first line only, and its second line is treated
   as a fresh one.
-- ``WAIT_ORDER`` and ``WAIT_PORT`` hold nothing. Their waiters are woken by count as above.
+- ``WAIT_ORDER`` and ``WAIT_PORT`` hold no entry. Their waiters are woken by count as above.
+  A store or atomic refused for order holds its line instead (see LSU and L1D).
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
   ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
@@ -765,11 +766,24 @@ rules of the L1D:
 T_R then gains the wait for a fill slot only while all 40 are busy, which does not happen while
 the answers keep pace with the R channel.
 
-A store refused for ``WAIT_ORDER`` is woken at every fill slot free and is refused again while
-its line still has a fill slot or a queued miss. The line frees within T_R, or after its queue
-wait, but a load that misses the line again between that free and the replay allocates it anew.
-Two warps that spin on a lock line with a load and a FENCE on every pass can do this to the
-store that releases the lock on every pass. We give no bound for that case.
+A store or atomic refused for ``WAIT_ORDER`` is woken at every fill slot free and is refused
+again while its line still has a fill slot or a queued miss. Without the line hold, a load that
+misses the line between that free and the replay would allocate it anew, and two warps that
+spin on a lock line with a load and a FENCE on every pass could refuse the releasing store on
+every pass. With the hold, no miss to the line takes a new MSHR or queue slot from the first
+refusal on, so the request waits only for the units of its line present at that refusal: its
+busy fill slots (one for each open MSHR of the line) and at most one queued miss, which takes a
+slot when it reaches an MSHR. The wait is then bounded as follows:
+
+- The request is refused for ``WAIT_ORDER`` only while one of those slots, or that queued miss
+  or the slot it takes, is busy. The queued miss takes its MSHR within 16 allocations, and every
+  slot frees within T_R of its MSHR's allocation plus its answers.
+- The free of the last of them wakes the request, and its replay, passed by at most
+  4 x (W - 1) replays of other warps, is accepted or refused for the write tracker (bounded as
+  above). A store or atomic therefore waits for at most 41 fill slot frees of its own line,
+  the 40 slots and the one its queued miss takes.
+- A load refused behind a held line is woken by every slot free and by the end of the hold, and
+  then waits like any other miss.
 
 The scheduler checker asserts the order of the wakes within its partition
 (``a_replay_wake_order``) and the count of replays that pass a woken entry
@@ -778,7 +792,11 @@ resource (``a_wake_within_units``), and that the first request of a woken store 
 for the write tracker (``a_wt_wake_kept``) and that a tracker hold covers no second line of its
 replay (``a_wt_hold_first_line``). The L1D checker keeps its own count of busy tracker
 entries and asserts that no store is refused for the tracker while the free entries exceed the
-held and reported ones (``a_wt_fresh_room``).
+held and reported ones (``a_wt_fresh_room``). It also keeps its own copy of the line holds, with
+the fill slots and queued miss of each held line at its first refusal, and asserts that no miss
+to a held line takes a new MSHR or queue slot (``a_order_hold_no_miss``) and that a held request
+is refused for ``WAIT_ORDER`` only while one of those recorded units is busy
+(``a_order_hold_bound``).
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -884,6 +902,16 @@ LSU and L1D (``sct_dmem_if``)
   possible (see Held resources). Bank and port refusals are never raised: the LSU stalls
   instead while its load table, line tags, atomic slots, fence queue or shared memory are busy,
   and every one of these drains.
+- A store or atomic request refused with ``WAIT_ORDER`` holds its line from that refusal until a
+  store or atomic request of its warp is accepted, or until its instruction is dropped. While a
+  line is held, a load miss to it that does not merge into the line's MSHR or fill slot is
+  refused with ``WAIT_ORDER`` and waits behind the held request. Hits and merges are taken as
+  usual. The hold starts at the refusal and not at the wake, because the L1D sees only the
+  refusal, and a miss taken in between would add a refill to the wait.
+- The L1D keeps one held line per warp (``order_hold_q``), because only a warp's oldest
+  instruction reaches it. A drop or a launch of the warp reaches it on ``order_drop``. Every
+  end of a hold wakes the ordering waiters as a slot free does, so the loads refused behind it
+  are woken even when no slot frees afterwards.
 - A load miss to a line that is already in the miss queue is refused rather than merged.
 - A 2-bit launch generation per warp slot drops completions that arrive after the slot was
   launched again.
