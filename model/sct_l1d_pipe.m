@@ -51,6 +51,7 @@ const
   SKIP_ERROR_INSTALL: true;    -- an errored line is never installed
   UNITS_COUNT_SLOTS: true;     -- a unit needs a free MSHR and a free slot
   LOAD_NEEDS_TAG: true;        -- a load enters only with a free line tag
+  ORDER_HOLD: true;            -- a store or atomic refused for order holds its line
 
 type
   warp_t: scalarset(WARPS);
@@ -211,6 +212,17 @@ type
     op: op_t;
   end;
 
+  -- The line of a store or atomic refused for order, from the refusal to its acceptance or
+  -- drop. pre and queued are the checker's: the line's slots and queued miss at the refusal.
+  ohold_rec: record
+    valid: boolean;
+    op: op_t;
+    line: line_t;
+    pre: array[slot_t] of boolean;
+    queued: boolean;
+  end;
+
+  ohold_tab: array[warp_t] of ohold_rec;
   cache_tab: array[line_t] of line_rec;
   hold_tab: array[warp_t] of hold_rec;
   mshr_tab: array[mshr_t] of mshr_rec;
@@ -250,6 +262,7 @@ var
   wake_sig: array[warp_t] of boolean;    -- wake[l], seen the next cycle
   hold: hold_tab;
   wake_count: array[res_t] of 0..3;      -- frees of the previous cycle
+  ohold: ohold_tab;                      -- line holds of the L1D
 
   -- L1D
   decide: decide_rec;                    -- request between tag and decide stages
@@ -424,6 +437,11 @@ begin
   end;
 end;
 
+function line_held(os: ohold_tab; l: line_t): boolean;
+begin
+  return exists u: warp_t do os[u].valid & os[u].line = l end;
+end;
+
 function line_queued(l: line_t): boolean;
 begin
   return exists q: queue_t do queue[q].valid & queue[q].line = l end;
@@ -440,7 +458,7 @@ end;
 function all_done(): boolean;
 begin
   return (forall w: warp_t do
-            issue_over(w) & warp_empty(w) & !wake_sig[w] & !hold[w].valid
+            issue_over(w) & warp_empty(w) & !wake_sig[w] & !hold[w].valid & !ohold[w].valid
           end)
        & !report.valid
        & waiters = 0
@@ -609,8 +627,20 @@ begin
   undefine mshr[m].slot;
 end;
 
+procedure clear_ohold(u: warp_t);
+begin
+  ohold[u].valid := false;
+  undefine ohold[u].op;
+  undefine ohold[u].line;
+  undefine ohold[u].pre;
+  undefine ohold[u].queued;
+end;
+
 procedure clear_slot(s: slot_t);
 begin
+  for u: warp_t do
+    if ohold[u].valid then ohold[u].pre[s] := false; end;
+  end;
   slot[s].valid := false;
   undefine slot[s].line;
   undefine slot[s].filled;
@@ -759,6 +789,7 @@ begin
     hold[w].valid := false;
     undefine hold[w].op;
     undefine hold[w].res;
+    clear_ohold(w);
   end;
   report.valid := false;
   undefine report.warp;
@@ -947,6 +978,7 @@ var old_atomq: atomq_tab;
 var old_decide: decide_rec;
 var old_report: report_rec;
 var old_hold: hold_tab;
+var old_ohold: ohold_tab;
 var old_wake_sig: array[warp_t] of boolean;
 var old_oldest: array[warp_t] of count_t;
 var old_count: array[res_t] of 0..3;
@@ -979,6 +1011,8 @@ var fence_op: op_t;
 var fence_now: boolean;
 var fence_start: boolean;
 var held: boolean;
+var order_refused: boolean;
+var ohold_end: boolean;
 var queued_now: boolean;
 var queue_at: queue_t;
 var wt_new: boolean;
@@ -1011,6 +1045,7 @@ begin
   old_decide := decide;
   old_report := report;
   old_hold := hold;
+  old_ohold := ohold;
   old_wake_sig := wake_sig;
   old_count := wake_count;
   old_last_free := last_free;
@@ -1036,6 +1071,8 @@ begin
   fence_now := false;
   fence_start := false;
   held := false;
+  order_refused := false;
+  ohold_end := false;
   queued_now := false;
   wt_new := false;
   at_new := false;
@@ -1212,6 +1249,12 @@ begin
           prt[p].mshr := target;
         end;
       end;
+      for u: warp_t do
+        if ohold[u].valid & ohold[u].line = move_line & ohold[u].queued then
+          ohold[u].pre[mshr[target].slot] := true;
+          ohold[u].queued := false;
+        end;
+      end;
       pop_queue();
     end;
   end;
@@ -1283,6 +1326,11 @@ begin
           assert !old_cache[l].bad "hit on a line installed from an errored read";
           snapshot(dw, i);
           capture(dw, i, old_cache[l].data);
+        elsif ORDER_HOLD & line_held(old_ohold, l) & !found.mshr_hit
+              & !(MERGE_INTO_SLOT & found.slot_hit) then
+          cover "load miss refused behind a held line" true;
+          outcome.valid := true;
+          outcome.res := RES_ORDER;
         elsif found.queued then
           cover "load refused in the cycle its queued miss moves" moved & move_line = l;
           outcome.valid := true;
@@ -1396,6 +1444,7 @@ begin
             !found.busy & !found.queued & !found.filling;
           outcome.valid := true;
           outcome.res := RES_ORDER;
+          order_refused := true;
         elsif old_wtrack[WTRACK - 1].valid then
           outcome.valid := true;
           outcome.res := RES_WTRACK;
@@ -1425,6 +1474,7 @@ begin
           cover "atomic refused for a slot" !found.busy & !found.queued;
           outcome.valid := true;
           outcome.res := RES_ORDER;
+          order_refused := true;
         elsif old_atomq[ATOMQ - 1].valid then
           -- A full atomic queue holds the request in the decide stage, and the tag stage with it.
           cover "atomic held for the atomic queue" true;
@@ -1455,6 +1505,40 @@ begin
         assert !in_flight(dw, ST) & !in_flight(dw, AMO) & !in_flight(dw, AMO_AQ)
           "FENCE reached the L1D with writes of its warp in flight";
       end;
+    end;
+
+    -- A held request is refused again only for the slots and queued miss its line had at its
+    -- first refusal. The hold starts with the tables of this cycle's decision, with the queue
+    -- head that moved in this cycle.
+    if order_refused then
+      if old_ohold[dw].valid & old_ohold[dw].line = l then
+        cover "held store or atomic refused again" true;
+        assert (exists s: slot_t do
+                  old_ohold[dw].pre[s] & old_slot[s].valid & old_slot[s].line = l
+                end)
+               | (old_ohold[dw].queued & found.queued)
+          "held store or atomic refused for a miss taken after its first refusal";
+      else
+        assert !old_ohold[dw].valid "line hold moved to another line";
+        ohold[dw].valid := true;
+        ohold[dw].op := i;
+        ohold[dw].line := l;
+        for s: slot_t do
+          ohold[dw].pre[s] := old_slot[s].valid & old_slot[s].line = l;
+        end;
+        ohold[dw].queued := found.queued;
+        if moved & move_line = l then
+          ohold[dw].pre[mshr[move_to].slot] := true;
+          ohold[dw].queued := false;
+        end;
+      end;
+    end;
+    if !held & !outcome.valid & ohold[dw].valid then
+      assert (k = ST | is_atomic(k)) & ohold[dw].op = i & ohold[dw].line = l
+        "line hold left by another request";
+      cover "held store or atomic accepted" true;
+      clear_ohold(dw);
+      ohold_end := true;
     end;
 
     if held then
@@ -1625,6 +1709,7 @@ begin
       cover "younger instruction dropped behind a dropped one"
         ABORTS = 0 | dropping & exists y: op_t do y < x & warp[u].ops[y].st = OP_DROPPED end;
       cover "woken entry dropped" ABORTS = 0 | dropping & hold[u].valid & hold[u].op = x;
+      cover "drop ends a line hold" ABORTS = 0 | dropping & ohold[u].valid & ohold[u].op = x;
       if dropping then
         drop(u, x);
         if hold[u].valid & hold[u].op = x then
@@ -1637,6 +1722,10 @@ begin
         end;
         if DROP_ENDS_WAIT then
           remove_waiter(u);
+        end;
+        if ohold[u].valid & ohold[u].op = x then
+          clear_ohold(u);
+          ohold_end := true;
         end;
       end;
     end;
@@ -1675,6 +1764,9 @@ begin
   assert units(mshr, queue, slot) + gained >= old_units "allocation units lost";
   gained := units(mshr, queue, slot) + gained - old_units;
   wake[RES_MSHR] := wake[RES_MSHR] + gained;
+  -- The end of a line hold wakes the order waiters, the loads refused behind it among them.
+  -- One order wake reaches them all.
+  if ohold_end & wake[RES_ORDER] = 0 then wake[RES_ORDER] := 1; end;
   wake_count := wake;
 
   -- REPLAY ENTRIES
@@ -1960,6 +2052,18 @@ invariant "pending requests wait on the miss of their own line"
   & forall p: prt_t do
     (prt[p].valid & prt[p].filled)
     -> slot[prt[p].slot].valid & slot[prt[p].slot].filled & slot[prt[p].slot].line = prt[p].line
+  end;
+
+-- A held line takes no new miss, so its store or atomic waits only for the units it found.
+invariant "no new miss to a held line"
+  forall u: warp_t do
+    ohold[u].valid
+    -> (forall x: mshr_t do
+          (mshr[x].valid & mshr[x].line = ohold[u].line) -> ohold[u].pre[mshr[x].slot]
+        end)
+       & (forall q: queue_t do
+            (queue[q].valid & queue[q].line = ohold[u].line) -> ohold[u].queued
+          end)
   end;
 
 -- ORDER AND REPLAY
