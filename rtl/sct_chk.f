@@ -7,6 +7,7 @@ dispatch/sct_dispatch_chk.sv
 fetch/sct_fetch_chk.sv
 fma/sct_fma_chk.sv
 l1d/sct_l1d_chk.sv
+l1d/sct_l1d_order_chk.sv
 lsu/sct_lsu_chk.sv
 mma/sct_mma_chk.sv
 opc/sct_opc_chk.sv

@@ -309,6 +309,43 @@ module sct_l1d
   assign is_store  = dmem.req_valid && (dmem.req_kind == DMEM_STORE);
   assign is_atomic = dmem.req_valid && (dmem.req_kind == DMEM_ATOMIC);
 
+  // LINE HOLDS
+  // A store or atomic refused for order keeps new misses off its line until a store or atomic
+  // of its warp is accepted or the warp drops, so later loads cannot refuse it again and again.
+  // Only a warp's oldest instruction reaches the L1D, so one line per warp is enough.
+  logic       [NUM_WARPS-1:0] order_hold_q;
+  line_addr_t                 order_line_q     [NUM_WARPS];
+  logic                       order_held;  // the request line is held
+  logic                       order_set;
+  logic                       order_clear;
+  logic                       order_released;
+
+  always_comb begin
+    order_held = 1'b0;
+    for (int w = 0; w < NUM_WARPS; w++) begin
+      if (order_hold_q[w] && (order_line_q[w] == dmem.req_line)) order_held = 1'b1;
+    end
+  end
+
+  assign order_set = (is_store || is_atomic) && dmem.req_ready && dmem.req_refuse &&
+      (dmem.req_res == WAIT_ORDER);
+  assign order_clear = (is_store || is_atomic) && req_take && order_hold_q[dmem.req_warp];
+  assign order_released = order_clear || ((order_hold_q & dmem.order_drop) != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      order_hold_q <= '0;
+    end else begin
+      order_hold_q <= order_hold_q & ~dmem.order_drop;
+      if (order_clear) order_hold_q[dmem.req_warp] <= 1'b0;
+      if (order_set) order_hold_q[dmem.req_warp] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_set) order_line_q[dmem.req_warp] <= dmem.req_line;
+  end
+
   always_comb begin
     dmem.req_ready  = 1'b0;
     dmem.req_refuse = 1'b0;
@@ -323,6 +360,10 @@ module sct_l1d
       if (hit) begin
         dmem.req_ready = read_ok;
         hit_read       = read_ok;
+      end else if (order_held && !miss_merge) begin
+        dmem.req_ready  = 1'b1;
+        dmem.req_refuse = 1'b1;
+        dmem.req_res    = WAIT_ORDER;
       end else if (miss_ok) begin
         dmem.req_ready = 1'b1;
         miss_take      = 1'b1;
@@ -456,7 +497,8 @@ module sct_l1d
       dmem.wake_count[WAIT_MSHR]   <= WAKE_W'(unit_freed);
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
-      dmem.wake_count[WAIT_ORDER]  <= slot_freed ? WAKE_W'(NUM_WARPS) : '0;
+      // The end of a line hold wakes the loads refused behind it the same way.
+      dmem.wake_count[WAIT_ORDER] <= (slot_freed || order_released) ? WAKE_W'(NUM_WARPS) : '0;
       dmem.wake_count[WAIT_BANK]   <= '0;
       dmem.wake_count[WAIT_PORT]   <= WAKE_W'(aq_freed);
     end

@@ -384,6 +384,10 @@ module sct_lsu
     end
   end
 
+  // A line hold of the L1D ends with any drop of its warp, since only an abort drops.
+  assign dmem.order_drop = drop_warp |
+      (warp_ctl.init_valid ? (NUM_WARPS'(1) << warp_ctl.init_warp) : '0);
+
   always_comb begin
     drop_lit  = '0;
     drop_slot = '0;

@@ -37,6 +37,7 @@ module sct_lsu_chk
     input logic      [   HELD_W-1:0] wt_held_count,
     input logic                      req_refuse,
     input wait_res_e                 req_res,
+    input logic      [NUM_WARPS-1:0] order_drop,
 
     // EVENTS AND TRAPS
     input logic       [NUM_PARTITIONS-1:0] refuse_valid,
@@ -243,6 +244,37 @@ module sct_lsu_chk
   assert property (!(wt_holder && req_valid && wt_used_q[wait_warp] &&
                      (req_seq == wt_used_seq_q[wait_warp])))
   else $error("a tracker hold covered a second line of its replay");
+
+  // LINE HOLDS OF THE L1D
+  // A store or atomic refused for order holds its line, and the L1D ends the hold at the next
+  // store or atomic of the warp that it accepts. The replay starts at the lowest lane left, so
+  // that request must be of the held line.
+  logic       [NUM_WARPS-1:0] line_hold_q;
+  line_addr_t                 line_hold_addr_q[NUM_WARPS];
+  logic                       write_req;
+
+  assign write_req = req_valid && ((req_kind == DMEM_STORE) || (req_kind == DMEM_ATOMIC));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      line_hold_q <= '0;
+    end else begin
+      line_hold_q <= line_hold_q & ~order_drop;
+      if (write_req && req_taken) line_hold_q[req_warp] <= 1'b0;
+      if (write_req && req_ready && req_refuse && (req_res == WAIT_ORDER))
+        line_hold_q[req_warp] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_req && req_ready && req_refuse && (req_res == WAIT_ORDER))
+      line_hold_addr_q[req_warp] <= req_line;
+  end
+
+  a_order_hold_line :
+  assert property (write_req && req_taken && line_hold_q[req_warp] |->
+                   req_line == line_hold_addr_q[req_warp])
+  else $error("warp %0d ended its line hold with a request of another line", req_warp);
 
   // A replay carries only lanes that passed the address checks at the first pass, unless it
   // was refused at a local step before anything of it was recorded.
@@ -504,6 +536,7 @@ bind sct_lsu sct_lsu_chk u_chk (
     .wt_hold_set     (u_order.wt_hold_set),
     .req_refuse      (dmem.req_refuse),
     .req_res         (dmem.req_res),
+    .order_drop      (dmem.order_drop),
     .refuse_valid    (chk_refuse_valid),
     .refuse_mask     (chk_refuse_mask),
     .trap_valid      (trap.valid),
