@@ -16,4 +16,5 @@ rtl/l1d/sct_l1d_fill.sv
 rtl/l1d/sct_l1d_miss.sv
 rtl/l1d/sct_l1d.sv
 rtl/l1d/sct_l1d_chk.sv
+rtl/l1d/sct_l1d_order_chk.sv
 dv/unit/l1d/tb_l1d.sv

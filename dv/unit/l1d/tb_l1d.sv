@@ -20,6 +20,8 @@ module tb_l1d;
   localparam int unsigned WATCH_LINE = 230;
   localparam int unsigned HIT_LINE = 240;  // fills the load output queue with held answers
   localparam int unsigned ORDER_LINE = 241;
+  localparam int unsigned HOLD_LINE = 248;  // lock line of the line hold phases
+  localparam int unsigned HOLD_DELAY = 40;  // from the wake to the replay of the held request
   localparam int unsigned RACE_STORE_LINE = 250;
   localparam int unsigned RACE_LOAD_LINE = 251;
   localparam int unsigned RACE_BUSY_LINE = 252;  // keeps the fill engine on its held answers
@@ -291,6 +293,28 @@ module tb_l1d;
   int    order_replay_at;
   bit    order_replay_refused;
 
+  // LINE HOLD
+  // The held request waits for its wake and replays HOLD_DELAY cycles later, so a load of
+  // another warp that misses the line after a fence reaches the L1D first.
+  bit        hold_probe;
+  int        hold_line;
+  req_t      hold_store_q[$];
+  int        hold_store_time;
+  int        hold_store_refusals;
+  wait_res_e hold_store_res;
+  int        hold_store_taken_at;
+  bit        hold_free_at_take;  // a slot freed in the cycle of the acceptance
+  int        hold_first_load_at;
+  int        hold_wake_at;
+  int        hold_probe_seen_at;
+  bit        hold_probe_hit;
+  int        hold_load_refused;
+  wait_res_e hold_load_res;
+  int        hold_load_taken_at;
+  bit        hold_drop_req;
+  int        hold_drop_at;
+  int        hold_release_wake_at;
+
   // FENCE AGAINST A LAST BEAT
   bit    race_armed;
   int    race_line;
@@ -487,6 +511,7 @@ module tb_l1d;
       dmem.held_count  <= '0;
       dmem.req_wt_held <= 1'b0;
       dmem.wt_held_count <= '0;
+      dmem.order_drop  <= '0;
       held_tb = 0;
       given_back = 0;
       given_back_q = 0;
@@ -640,6 +665,30 @@ module tb_l1d;
       end
 
       // REQUEST HANDSHAKE
+      if (dmem.req_valid && dmem.req_ready && hold_probe && (req_cur.line == hold_line)) begin
+        if ((req_cur.kind != DMEM_LOAD) && (req_cur.warp == warp_id_t'(0))) begin
+          if (dmem.req_refuse) begin
+            hold_store_refusals++;
+            if (hold_store_refusals == 1) hold_store_res = dmem.req_res;
+          end else begin
+            hold_store_taken_at = cycle;
+            hold_free_at_take = u_dut.slot_freed;
+          end
+        end else if (req_cur.warp == warp_id_t'(1)) begin
+          if (!dmem.req_refuse && (hold_first_load_at < 0)) hold_first_load_at = cycle;
+        end else if (req_cur.kind == DMEM_LOAD) begin
+          if (hold_probe_seen_at < 0) begin
+            hold_probe_seen_at = cycle;
+            hold_probe_hit = u_dut.hit;
+          end
+          if (dmem.req_refuse) begin
+            hold_load_refused++;
+            hold_load_res = dmem.req_res;
+          end else begin
+            hold_load_taken_at = cycle;
+          end
+        end
+      end
       if (dmem.req_valid && dmem.req_ready) begin
         if (req_cur.held) begin
           held_tb--;
@@ -677,7 +726,10 @@ module tb_l1d;
             if (!u_dut.u_miss.mq_match && !u_dut.u_miss.prt_full)
               fail("a miss woken by a freed allocation was refused for the allocation again");
           end
-          if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
+          if (hold_probe && (req_cur.kind != DMEM_LOAD) && (req_cur.line == hold_line) &&
+              (req_cur.warp == warp_id_t'(0))) begin
+            hold_store_q.push_back(req_cur);
+          end else if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
             req_cur.held = 1'b0;
             mshr_wait_q.push_back(req_cur);
           end else if (order_by_wake && (dmem.req_res == WAIT_ORDER)) begin
@@ -810,6 +862,24 @@ module tb_l1d;
       end
 
       // WAKE-UPS OF ORDER WAITERS
+      if (hold_probe && (dmem.wake_count[WAIT_ORDER] != '0)) begin
+        if ((hold_store_q.size() != 0) && (hold_store_time < 0)) begin
+          hold_store_time = (hold_wake_at < 0) ? cycle + HOLD_DELAY : cycle;
+          if (hold_wake_at < 0) hold_wake_at = cycle;
+        end
+        if (((hold_store_taken_at >= 0) || (hold_drop_at >= 0)) && (hold_release_wake_at < 0))
+          hold_release_wake_at = cycle;
+      end
+      if ((hold_store_time >= 0) && (cycle >= hold_store_time) && (hold_store_q.size() != 0)) begin
+        retry_q.push_front(hold_store_q.pop_front());
+        retry_time_q.push_front(cycle);
+        hold_store_time = -1;
+      end
+      dmem.order_drop <= hold_drop_req ? NUM_WARPS'(1) : '0;
+      if (hold_drop_req) begin
+        hold_drop_at  = cycle + 1;
+        hold_drop_req = 1'b0;
+      end
       if (dmem.wake_count[WAIT_ORDER] != '0) begin
         if ((order_waiter_q.size() != 0) && (order_wake_at < 0)) order_wake_at = cycle;
         while (order_waiter_q.size() != 0) begin
@@ -1242,6 +1312,10 @@ module tb_l1d;
     watch_line = WATCH_LINE;
     timed_armed = 1'b0;
     order_by_wake = 1'b0;
+    hold_probe = 1'b0;
+    hold_store_time = -1;
+    hold_drop_req = 1'b0;
+    hold_drop_at = -1;
     race_armed = 1'b0;
     b_gate = 1'b0;
     b_gate_at = -1;
@@ -1411,6 +1485,17 @@ module tb_l1d;
     // STORE AGAINST A SLOT WHOSE MSHR HAS FREED
     slot_order_case("slot order after the MSHR free", DMEM_STORE, ORDER_LINE + 6, 2, 2, 8);
 
+    // LINE HOLD AGAINST A LOAD AFTER A FENCE OR A STORE
+    // Warp 1 misses the lock line and warp 0's release is refused for its slot. A fence ends as
+    // the slot frees, or warp 2 stores to the line and evicts it, and warp 2 misses the line
+    // again before the woken release replays. The miss must wait behind the release, which is
+    // then accepted at its replay, and the end of the hold, by acceptance or by the drop of
+    // warp 0, must wake the miss.
+    order_hold_case("line hold, store", DMEM_STORE, 1'b0, 1'b0);
+    order_hold_case("line hold, atomic", DMEM_ATOMIC, 1'b0, 1'b0);
+    order_hold_case("line hold, dropped store", DMEM_STORE, 1'b1, 1'b0);
+    order_hold_case("line hold, evicting store", DMEM_STORE, 1'b0, 1'b1);
+
     // FENCE COMPLETING IN THE CYCLE OF A LAST BEAT
     // The fence waits for a store whose B response is swept across the last beat of a miss
     // accepted after the fence started. The line changes behind the cache after its refill
@@ -1569,6 +1654,134 @@ module tb_l1d;
     if (order_replay_refused || (order_replay_at <= order_wake_at))
       fail($sformatf("%s: the replay was refused or came before its wake", name));
     if (watch_checked != 1) fail($sformatf("%s: the load after the write was not checked", name));
+  endtask
+
+  task automatic order_hold_case(input string name, input dmem_kind_e kind, input bit drop,
+                                 input bit evict);
+    int   waited;
+    int   done_before;
+    req_t r;
+
+    fence_and_wait();
+    hold_line = HOLD_LINE;
+    hold_store_q.delete();
+    hold_store_time = -1;
+    hold_store_refusals = 0;
+    hold_store_taken_at = -1;
+    hold_free_at_take = 1'b0;
+    hold_first_load_at = -1;
+    hold_wake_at = -1;
+    hold_probe_seen_at = -1;
+    hold_probe_hit = 1'b0;
+    hold_load_refused = 0;
+    hold_load_taken_at = -1;
+    hold_drop_req = 1'b0;
+    hold_drop_at = -1;
+    hold_release_wake_at = -1;
+    hold_probe = 1'b1;
+    order_by_wake = 1'b1;
+    watch_on = !drop;
+    watch_line = HOLD_LINE;
+    watch_taken = 1'b0;
+    watch_checked = 0;
+    watch_value = 32'hC3C3_0000 | 32'($urandom_range(0, 65535));
+
+    // Miss of warp 1, then the release of warp 0 against its MSHR
+    r = load_of(HOLD_LINE);
+    r.warp = warp_id_t'(1);
+    directed_q.push_back(r);
+    waited = 0;
+    while ((hold_first_load_at < 0) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    r = store_of(HOLD_LINE, watch_value);
+    if (kind == DMEM_ATOMIC) begin
+      r = blank_request(HOLD_LINE);
+      r.kind  = DMEM_ATOMIC;
+      r.amo   = AMO_SWAP;
+      r.adata = watch_value;
+    end
+    directed_q.push_back(r);
+    waited = 0;
+    while ((hold_store_refusals == 0) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    // A fence that ends as the slot frees, or a store of warp 2 after the free, then the miss of
+    // warp 2. The store writes the release's value, so either order of the two reads the same.
+    done_before = fences_done;
+    fence_req = !evict;
+    waited = 0;
+    while (((hold_wake_at < 0) || (!evict && (fences_done == done_before))) && (waited < 2000))
+    begin
+      @(posedge clk);
+      waited++;
+    end
+    if (evict) begin
+      r = store_of(HOLD_LINE, watch_value);
+      r.warp = warp_id_t'(2);
+      directed_q.push_back(r);
+    end
+    r = load_of(HOLD_LINE);
+    r.warp = warp_id_t'(2);
+    directed_q.push_back(r);
+    waited = 0;
+    while ((hold_load_refused == 0) && (hold_load_taken_at < 0) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (drop) begin
+      hold_drop_req = 1'b1;
+      while (hold_drop_at < 0) @(posedge clk);
+      hold_store_q.delete();
+      hold_store_time = -1;
+    end
+    drain(name);
+    if (!drop) begin
+      directed_q.push_back(load_of(HOLD_LINE));
+      drain(name);
+    end
+    hold_probe = 1'b0;
+    order_by_wake = 1'b0;
+    watch_on = 1'b0;
+    watch_taken = 1'b0;
+
+    $display("%s: refused %0d, wake %0d, load at %0d refused %0d, taken %0d, drop %0d, release %0d",
+             name, hold_store_refusals, hold_wake_at, hold_probe_seen_at, hold_load_refused,
+             hold_store_taken_at, hold_drop_at, hold_release_wake_at);
+    if ((hold_store_refusals == 0) || (hold_store_res != WAIT_ORDER))
+      fail($sformatf("%s: the release was not refused for order", name));
+    if (hold_wake_at < 0) fail($sformatf("%s: the release was never woken", name));
+    if ((hold_probe_seen_at < 0) || hold_probe_hit)
+      fail($sformatf("%s: the load after the fence did not miss", name));
+    if ((hold_load_refused == 0) || (hold_load_res != WAIT_ORDER))
+      fail($sformatf("%s: the miss after the fence was not refused behind the held line", name));
+    if (hold_load_taken_at < 0) fail($sformatf("%s: the miss behind the hold never replayed", name));
+    if (drop) begin
+      if (hold_store_refusals != 1)
+        fail($sformatf("%s: the release was presented again before its drop", name));
+      if (hold_release_wake_at != hold_drop_at + 1)
+        fail($sformatf("%s: wake in cycle %0d after the drop in %0d", name,
+                       hold_release_wake_at, hold_drop_at));
+    end else begin
+      if (hold_store_refusals != 1)
+        fail($sformatf("%s: the woken release was refused %0d times", name,
+                       hold_store_refusals));
+      if ((hold_store_taken_at < 0) || (hold_store_taken_at <= hold_probe_seen_at))
+        fail($sformatf("%s: the release was not accepted after the miss", name));
+      if (hold_free_at_take)
+        fail($sformatf("%s: a slot freed as the release was accepted", name));
+      if (hold_release_wake_at != hold_store_taken_at + 1)
+        fail($sformatf("%s: wake in cycle %0d after the acceptance in %0d", name,
+                       hold_release_wake_at, hold_store_taken_at));
+      if (hold_load_taken_at <= hold_store_taken_at)
+        fail($sformatf("%s: the miss was accepted before the release", name));
+      if (watch_checked != 2)
+        fail($sformatf("%s: %0d loads after the release were checked, not 2", name,
+                       watch_checked));
+    end
   endtask
 
   task automatic fence_race_case(input int offset, input bit engine_busy, inout int hits);
