@@ -882,8 +882,14 @@ not exist yet says so.
        the fill slot of X frees, and the next load misses X again before the woken release
        store replays, so the store is refused for ``WAIT_ORDER`` on every pass.
      - medium
-     - No fix. The microarchitecture notes give no bound for this wait.
-     - No test. Listed as a known weakness.
+     - A store or atomic refused for ``WAIT_ORDER`` holds its line until it is accepted or
+       dropped, and a load miss to a held line that would open a new refill is refused with
+       ``WAIT_ORDER`` and woken when the hold ends. The notes bound the wait by the fill slots
+       and queued miss of the line at the first refusal.
+     - Pipeline model, trace T (``ORDER_HOLD``). L1D unit phases ``line hold, store``, ``line
+       hold, atomic``, ``line hold, evicting store`` and ``line hold, dropped store``. Assertions
+       ``a_order_hold_no_miss`` and ``a_order_hold_bound`` of the L1D checker and
+       ``a_order_hold_line`` of the LSU checker.
    * - DR-98
      - Read literally, the tracker exemption of the woken instruction covered every line of a
        two-line woken store, so its second line could take an entry freed for another waiter.

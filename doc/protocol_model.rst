@@ -55,6 +55,14 @@ points that the plan left open and that the L1D must follow:
 The refusal of a store in the cycle that its slot installs is the case of DR-80 of the design
 review (trace Q).
 
+The pipeline model then gained the line hold of a store or atomic refused for order (DR-97).
+From its first ``WAIT_ORDER`` refusal to its acceptance or drop, the request holds its line, and
+a load miss to that line that would take a new MSHR or queue slot is refused with
+``WAIT_ORDER``. The end of the hold counts one order wake. The checker records, at the first
+refusal, the slots and the queued miss of the line, and checks that no new miss of the line is
+taken and that the held request is refused again only while one of them is busy. Without the
+hold the default run fails on trace T. The message model does not have the hold.
+
 Message model
 -------------
 
@@ -258,6 +266,11 @@ reused while its read is outstanding).
   that instruction is refused, woken or being replayed, the held units never exceed the free
   units (in the message model, the held units and the MSHR count not yet applied), and a
   replay that holds a unit always finds one (checked at its decision).
+- Line holds: while a store or atomic holds its line, no miss of the line takes a new MSHR or
+  queue slot, and the request is refused for order only while a slot or the queued miss that
+  its line had at its first refusal is busy (a queued miss hands its place to the slot it takes).
+  A held request ends its hold only by its own acceptance or drop, and no hold is left when
+  every instruction has retired.
 - Deadlock: the checker finds no state in which work is left and nothing can happen. The
   message model reports a state in which no rule is enabled. Its graph has cycles, because a
   replay refused again gives its wake back and can be woken by it, so a warp caught in such a
@@ -295,6 +308,9 @@ a warp sent before the first is accepted, a load refused for a table of filled r
 waiter on the table woken. Its abort covers are states from which a drop must follow (an
 aborting warp with a replay entry, a woken entry, a refusal or a wake on its way, and a younger
 instruction left behind a dropped one).
+The covers of the line hold are a load miss refused behind a held line, a held store or atomic
+refused again, a held store or atomic accepted, and a drop that ends a line hold (reached in the
+abort configuration).
 A cover that a configuration cannot reach by its sizes is written so that it is hit trivially
 there (for example at ``ABORTS: 0`` or at two lines). The abort covers are reached in the abort
 configuration, the held-unit covers in the three-line configuration (a replay taking its held
@@ -545,6 +561,9 @@ report another symptom of the same fault.
    * - A load enters the tag stage only with a free line tag (``LOAD_NEEDS_TAG``)
      - Pipeline
      - Deadlock, trace P in the pipeline, now that answers can be held (1,268,303 states)
+   * - A store or atomic refused for order holds its line (``ORDER_HOLD``)
+     - Pipeline
+     - A new miss to a held line (trace T, 359,362 states, 43 s)
    * - An errored line is never installed (``SKIP_ERROR_INSTALL``, with ``ERRORS: 1``)
      - Both
      - A line installed while it has a fresh MSHR, because a load decided after the last beat
@@ -1266,6 +1285,38 @@ S. A store refused for a slot whose MSHR has freed is never woken.
    for trace Q. At the L1D's ports the wake is ``wake_count[WAIT_ORDER]``, which must rise in the
    cycle after the slot frees, and the slot frees once it has handed its second answer to the
    output queue.
+
+T. A woken store is refused again for a refill that a later load opened (DR-97).
+
+   1. Warp 1 loads line L and then stores to it. The load misses and takes the MSHR and a slot.
+   2. The store of warp 1 is refused with ``WAIT_ORDER``, because L has its MSHR.
+   3. The last beat fills the slot, which installs L, answers the load and frees. The free
+      counts an order wake for warp 1.
+   4. Before warp 1's replay, warp 0 stores to L, which has no slot now, and is accepted and
+      evicts L. Warp 0 then loads L, which misses and takes a new MSHR and slot.
+   5. The replay of warp 1's store would be refused again for that new MSHR, and a stream of such
+      loads could refuse it on every pass. The checker stops at step 4 on the new miss to the
+      held line.
+
+   A FENCE that invalidates L between steps 3 and 4 has the same effect as warp 0's store, which
+   is the case of two warps spinning on a lock line with a load and a FENCE while a third
+   releases it. With the hold the load of step 4 is refused with ``WAIT_ORDER``, the store is
+   accepted at its replay, and the end of the hold wakes the load, whose AR then waits for the
+   store's response (``ORDER_HOLD``). Found at the default size of the pipeline model.
+
+   Test at the L1D's ports: warp 1 misses line L, and warp 0's store to L is refused with
+   ``WAIT_ORDER``. A FENCE completes as L's slot frees, or warp 2 stores to L after the free,
+   and warp 2 then loads L, which misses, while warp 0's woken store waits 40 cycles before its
+   replay. The load must be refused with ``WAIT_ORDER``, the replayed store must be accepted, the
+   order wake must come in the cycle after the acceptance, and the load must then be accepted
+   and return the stored value. With warp 0's drop in place of its replay, the order wake must
+   come in the cycle after the drop.
+
+   L1D unit testbench phases ``line hold, store``, ``line hold, atomic``, ``line hold, dropped
+   store`` and ``line hold, evicting store``. A copy of the L1D that never sets the hold fails
+   ``line hold, store`` (the load after the fence is accepted and the woken store is refused
+   again), and, with the L1D checkers bound, fails earlier in the random traffic on
+   ``a_order_hold_no_miss``.
 
 What the models leave out
 -------------------------

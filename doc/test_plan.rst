@@ -431,6 +431,22 @@ waiting for a credit has been passed over by 32 issues, and the holder then take
 by the starvation priority. The Large variants have 15 spinners in the holder's partition, and
 there the holder did starve.
 
+The second planted bug removes the line hold of a store or atomic refused for order. The same
+fault is the last row of the mutant table, which runs it against ``order_wait_lock``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Test and build
+     - Result
+   * - The L1D never sets a line hold (``order_hold_q`` stays clear on a refusal for order), so
+       a load that misses a lock line after a FENCE can refuse the releasing store again on
+       every pass
+     - ``order_wait_lock``, Small, and ``order_wait_lock_large``, Large
+     - Not run yet. The copy fails the L1D unit testbench (see Fill-slot counterexamples at the
+       L1D ports)
+
 Aborts and wake-ups
 -------------------
 
@@ -784,7 +800,8 @@ Fill-slot counterexamples at the L1D ports
 ------------------------------------------
 
 The protocol models found three faults of the fill-slot rules (traces Q, R and S of the protocol
-model notes). The L1D unit testbench runs each of them at the L1D's ports, with the read slave in
+model notes), and the pipeline model found a fourth case, a woken release refused again for a
+refill that a later load opened (trace T). The L1D unit testbench runs each of them at the L1D's ports, with the read slave in
 its fixed-latency mode. The testbench times a request or a B response from the last beat of a
 refill and fails the phase if the event did not land in the intended cycle, so a change of the
 L1D's timing shows as a failure rather than a case silently left unreached. Data are checked
@@ -831,6 +848,18 @@ answers of hits to another line. The slot then keeps its answers until the port 
      - ``fence race, engine busy, 1`` to ``4``
      - As above, except that at least one run must invalidate while B's slot has every beat and
        waits for the fill engine (probed on the slot state)
+   * - Trace T. Warp 1 misses on lock line L and warp 0's release (a store, or an ``amoswap.w``)
+       is refused for L's MSHR. A FENCE completes as L's slot frees, or warp 2 stores to L after
+       the free and evicts it, and warp 2 then loads L. The testbench holds the woken release
+       for 40 cycles after its wake, so the load reaches the L1D first. A third run drops
+       warp 0 (``order_drop``) instead of replaying its release
+     - ``line hold, store``, ``line hold, atomic``, ``line hold, evicting store``, ``line hold,
+       dropped store``
+     - The release is refused once, for ``WAIT_ORDER``, and the load, which would miss, is
+       refused with ``WAIT_ORDER`` behind the held line. The replayed release is accepted and
+       ``wake_count[WAIT_ORDER]`` is raised in the cycle after its acceptance (after the drop
+       in the third run) with no slot freed then. The load then replays, is accepted after the
+       release, and it and a later load return the released word
 
 On the present RTL every phase passes in the unit run (``python3 dv/run_unit.py --unit l1d``) and
 under the second simulator (``make poppy-unit-l1d``). In the slot-order runs the slot frees 11 or
@@ -869,3 +898,8 @@ the full testbench earlier on three of these faults (``a_write_clear_of_slots`` 
      - ``fence race, engine busy, 1`` to ``4`` fail, because the waiting slot installs the old
        word and the load after the fence hits it. The nine runs without the busy engine pass on
        this copy
+   * - The line hold never set (``order_hold_q`` not written on a refusal for order), with the
+       random and streaming phases kept and the line-hold checker left out of the build
+     - ``line hold, store`` fails: the load after the fence misses and is accepted, and the
+       woken release is refused a second time. With the line-hold checker bound, the full
+       testbench stops earlier, in its random traffic, on ``a_order_hold_no_miss``
