@@ -498,7 +498,7 @@ module sct_l1d
       dmem.wake_count[WAIT_WTRACK] <= WAKE_W'(wt_freed);
       // Every waiter on an ordering hold is woken, since one free can release many of them.
       // The end of a line hold wakes the loads refused behind it the same way.
-      dmem.wake_count[WAIT_ORDER] <= (slot_freed || order_released) ? WAKE_W'(NUM_WARPS) : '0;
+      dmem.wake_count[WAIT_ORDER]  <= (slot_freed || order_released) ? WAKE_W'(NUM_WARPS) : '0;
       dmem.wake_count[WAIT_BANK]   <= '0;
       dmem.wake_count[WAIT_PORT]   <= WAKE_W'(aq_freed);
     end

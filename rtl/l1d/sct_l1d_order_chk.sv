@@ -17,13 +17,13 @@ module sct_l1d_order_chk
     input wait_res_e                  req_res,
     input dmem_kind_e                 req_kind,
     input warp_id_t                   req_warp,
-    input logic       [ LINE_W-1:0]   req_line,
+    input logic       [   LINE_W-1:0] req_line,
     input logic                       fresh_alloc,  // a load miss takes an MSHR or queue slot
     input logic       [NUM_WARPS-1:0] order_drop,
 
     // FILL SLOTS AND MISS QUEUE
     input logic [        SLOTS-1:0] slot_busy,
-    input logic [       LINE_W-1:0] slot_line   [     SLOTS],
+    input logic [       LINE_W-1:0] slot_line     [     SLOTS],
     input logic                     slot_alloc,
     input logic [$clog2(SLOTS)-1:0] slot_alloc_idx,
     input logic                     slot_free,
@@ -31,7 +31,7 @@ module sct_l1d_order_chk
     input logic                     mq_pop,
     input logic [       LINE_W-1:0] alloc_line,
     input logic [   MQ_ENTRIES-1:0] mq_valid,
-    input logic [       LINE_W-1:0] mq_line     [MQ_ENTRIES]
+    input logic [       LINE_W-1:0] mq_line       [MQ_ENTRIES]
 );
 
   default clocking @(posedge clk_i);
@@ -42,8 +42,8 @@ module sct_l1d_order_chk
   // Each hold keeps the slots and the queued miss that its line had at the first refusal. A
   // queued miss that reaches its MSHR hands its place over to the slot it takes.
   logic [NUM_WARPS-1:0] held_q;
-  logic [   LINE_W-1:0] held_line_q  [NUM_WARPS];
-  logic [    SLOTS-1:0] held_slots_q [NUM_WARPS];
+  logic [   LINE_W-1:0] held_line_q   [NUM_WARPS];
+  logic [    SLOTS-1:0] held_slots_q  [NUM_WARPS];
   logic [NUM_WARPS-1:0] held_queued_q;
 
   logic                 write_req;
@@ -74,15 +74,15 @@ module sct_l1d_order_chk
       held_q <= '0;
     end else begin
       for (int w = 0; w < NUM_WARPS; w++) begin
-        logic             first;
+        logic              first;
         logic [LINE_W-1:0] line;
         logic [ SLOTS-1:0] slots;
-        logic             queued;
+        logic              queued;
 
         first  = order_refuse && (req_warp == warp_id_t'(w)) &&
             !(held_q[w] && (held_line_q[w] == req_line));
-        line   = first ? req_line : held_line_q[w];
-        slots  = first ? line_slots : held_slots_q[w];
+        line = first ? req_line : held_line_q[w];
+        slots = first ? line_slots : held_slots_q[w];
         queued = first ? line_queued : held_queued_q[w];
 
         if (slot_free) slots[slot_free_idx] = 1'b0;
@@ -110,8 +110,7 @@ module sct_l1d_order_chk
   assert property (order_refuse && held_q[req_warp] && (held_line_q[req_warp] == req_line) |->
                    ((held_slots_q[req_warp] & slot_busy) != '0) ||
                    (held_queued_q[req_warp] && line_queued))
-  else $error("warp %0d refused for order on a held line after its recorded units freed",
-              req_warp);
+  else $error("warp %0d refused for order on a held line after its recorded units freed", req_warp);
 
   c_order_hold_load_refused :
   cover property (req_valid && (req_kind == DMEM_LOAD) && req_ready && req_refuse &&

@@ -1758,7 +1758,8 @@ module tb_l1d;
       fail($sformatf("%s: the load after the fence did not miss", name));
     if ((hold_load_refused == 0) || (hold_load_res != WAIT_ORDER))
       fail($sformatf("%s: the miss after the fence was not refused behind the held line", name));
-    if (hold_load_taken_at < 0) fail($sformatf("%s: the miss behind the hold never replayed", name));
+    if (hold_load_taken_at < 0)
+      fail($sformatf("%s: the miss behind the hold never replayed", name));
     if (drop) begin
       if (hold_store_refusals != 1)
         fail($sformatf("%s: the release was presented again before its drop", name));
