@@ -1317,6 +1317,12 @@ begin
       outcome.valid := true;
       outcome.res := RES_BEHIND;
     else
+      -- A second miss of a held line needs a fourth instruction that evicts or invalidates the
+      -- line, or an errored read.
+      cover "load miss refused behind a held line"
+        TOTAL < 4 & ERRORS = 0
+        | k = LD & !found.hit & line_held(old_ohold, l) & !found.mshr_hit
+          & !(MERGE_INTO_SLOT & found.slot_hit);
       switch k
       case LD:
         assert !LOAD_NEEDS_TAG | exists p: prt_t do !old_prt[p].valid end
@@ -1328,7 +1334,6 @@ begin
           capture(dw, i, old_cache[l].data);
         elsif ORDER_HOLD & line_held(old_ohold, l) & !found.mshr_hit
               & !(MERGE_INTO_SLOT & found.slot_hit) then
-          cover "load miss refused behind a held line" true;
           outcome.valid := true;
           outcome.res := RES_ORDER;
         elsif found.queued then
