@@ -796,7 +796,9 @@ held and reported ones (``a_wt_fresh_room``). It also keeps its own copy of the 
 the fill slots and queued miss of each held line at its first refusal, and asserts that no miss
 to a held line takes a new MSHR or queue slot (``a_order_hold_no_miss``) and that a held request
 is refused for ``WAIT_ORDER`` only while one of those recorded units is busy
-(``a_order_hold_bound``).
+(``a_order_hold_bound``). The LSU checker asserts that the acceptance that ends a hold is of
+the held line (``a_order_hold_line``), because a replay starts at its lowest lane left, which
+is the lead lane of the refused request.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
