@@ -366,32 +366,40 @@ the table except the pipeline model with two MSHRs.
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 1,619,811
-     - 96 s
+     - 1,716,238
+     - 363 s
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 2, 1, 3
      - 3 in all
-     - 438,040
-     - 31 s
+     - 456,447
+     - 86 s
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 2, 1, 3
      - 2 per warp
-     - 490,972
-     - 30 s
+     - 513,180
+     - 155 s
    * - Pipeline, error (``ERRORS: 1``)
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 2,476,992
-     - 173 s
+     - 2,661,435
+     - 655 s
 
 All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
 reach by its sizes is hit trivially there, as said above. The times are those of one ``make
 model JOBS=2`` run, with two checker threads on an 8-thread machine shared with other jobs, so
 they vary between runs. Separate runs of the two defaults under ``/usr/bin/time`` used 397 MB
 (message, 123 s) and 190 MB (pipeline, 148 s).
+
+The pipeline rows are from runs with the line hold, with two checker threads each, on a
+machine whose load average stood at about 20 for all of them. The hold added 6 to 7% to the
+states of the pipeline runs (1,619,811, 438,040, 490,972 and 2,476,992 before), and the times above
+are those of the loaded machine, so the default and error runs went past five minutes there.
+They were not repeated on an idle machine. The message rows are from before the hold, and the
+message model did not change. Its default, run again in the same ``make model`` run, explored
+the same 3,784,329 states in 412 s, and its other rows were not run again.
 
 Fill slots made the message model larger. With every step of a slot (install, each answer, its
 free and the queue move it allows) a rule of its own, the default explored 7,581,829 states in
