@@ -1,0 +1,2 @@
+#define ORDER_WAIT_RELEASER 1
+#include "order_wait_lock.S"
