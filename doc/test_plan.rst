@@ -780,6 +780,48 @@ reloaded words changed, and with the reload moved ahead of the store or the atom
 returns the old value. Each copy failed in all 48 rounds (``fill_store_reload`` at read latency
 128, ``atomic_after_miss`` at read latency 60).
 
+Lock release behind spinning fences
+-----------------------------------
+
+A store refused for order is woken at every fill slot free and is refused again if its line has
+a fill slot or a queued miss by the time it replays. A warp that spins on a lock word with a load
+and a FENCE on every pass misses the lock line on every pass, because each FENCE invalidates the
+L1D, so the store that releases the lock meets the line with a miss in flight. If a spinner's
+next miss reaches the line between a slot free and the replay, the store is refused again, and
+no rule of the L1D limits how often that can happen (microarchitecture notes, fill slots). This
+kernel aims at that case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - Two warps spin on a lock word with ``lw`` and ``fence`` until it reads zero. The third
+       warp runs an ALU loop and then releases the lock with a ``sw`` of zero. The spinners then
+       store their pass counts, and every thread adds 1 to a counter with ``amoadd.w``. Sixteen
+       CTAs run one after another, each on its own lock line, with the releaser's loop and a
+       delay that the second spinner adds to every pass set by the CTA index. Results are
+       compared with the reference model, which follows the spin through the racy loads of the
+       lock word, and the lock words and counters are also checked against their final values.
+       The kernel fails unless REPLAY_ORDER is non-zero and the release store was replayed.
+       Only the release store writes a line that is ever loaded, so REPLAY_ORDER counts its
+       refusals alone. The releaser is warp 2 (both spinners in partition 0 of the Small build,
+       one in each partition of the Large build) or warp 1 in the Large variant (both spinners
+       in partition 0, the releaser alone in partition 1)
+     - ``order_wait_lock``, ``order_wait_lock_slow`` (read latency 128, and 300 with a jitter
+       of 8, Small), ``order_wait_lock_large``, ``order_wait_lock_slow_large`` (the same
+       latencies, Large)
+
+On the present RTL all four pass. The release store is refused for order in 11 to 14 of the 16
+CTAs (REPLAY_ORDER reads 12 and 14 on the Small build, 11 and 13 on the Large build) and in each
+of them the retire trace shows exactly one replay, which is accepted. The replay issues 6 or 7
+cycles after the last beat of the lock line's refill, and the next read of the line leaves on AR
+at least 15 cycles after a last beat (74 at read latency 300), so the second refusal is not
+reached and the test does not show the unbounded wait. The runs take 42,508 to 47,721 cycles
+against a limit of 200,000. A scratch copy with the lock words initialized to zero, so that the
+spinners leave at once, fails on the Small build with REPLAY_ORDER at 0 and no replay of the
+release store.
+
 Fill-slot counterexamples at the L1D ports
 ------------------------------------------
 
