@@ -265,6 +265,7 @@ class Checker {
   uint64_t shared_rmw = 0;        // shared atomics and sub-word stores
   uint64_t shared_started = 0;
   std::map<uint32_t, uint64_t> replays;  // by PC
+  std::map<uint32_t, uint64_t> replay_run;  // most replays of one issue, by PC
   std::function<void(int slot, uint32_t pc)> on_issue;
 
  private:
@@ -330,6 +331,7 @@ class Checker {
     size_t no_result_unknown = 0;  // retirements not tied to one instruction
     std::vector<int> retiring;     // writeback ports of this cycle's retirements without a result
     std::deque<std::pair<uint32_t, uint32_t>> memory_recent;  // pc and mask
+    std::map<uint32_t, uint64_t> replay_run;                 // replays since the last issue, by PC
     std::deque<SharedAccess> shared;  // issued shared accesses not yet wholly performed
   };
 

@@ -112,6 +112,7 @@ void Checker::init(uint64_t cycle, int slot, uint32_t pc, uint32_t mask, uint32_
   s.no_result_unknown = 0;
   s.retiring.clear();
   s.memory_recent.clear();
+  s.replay_run.clear();
   s.shared.clear();
 }
 
@@ -161,6 +162,9 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
 
   if (replay) {
     replays[pc]++;
+    uint64_t& run = s.replay_run[pc];
+    run++;
+    replay_run[pc] = std::max(replay_run[pc], run);
     bool known = false;
     for (const auto& [recent_pc, recent_mask] : s.memory_recent)
       known = known || (recent_pc == pc && (mask & ~recent_mask) == 0);
@@ -251,6 +255,7 @@ void Checker::issue(uint64_t cycle, int part, int lwarp, uint32_t pc, uint32_t m
                             std::to_string((rec.rd_fp ? 32 : 0) | rec.rd) + ": " + where);
   int trap_index = rec.trap_mask != 0 ? static_cast<int>(model_.ctas[static_cast<size_t>(w.cta)].traps.size()) - 1 : -1;
   if (rec.is_memory) {
+    s.replay_run[pc] = 0;
     s.memory_recent.push_back({pc, mask});
     if (s.memory_recent.size() > 4) s.memory_recent.pop_front();
   }

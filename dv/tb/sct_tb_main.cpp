@@ -994,6 +994,13 @@ void Testbench::final_checks() {
     if (seen < r.arg[1])
       report_.fail(cycle_, "pc " + hex(r.arg[0]) + " was replayed " + std::to_string(seen) + " times, the kernel expects at least " +
                                std::to_string(r.arg[1]));
+    if (r.arg[2] == 0) continue;
+    uint64_t run = opt_.ports_only ? 0 : checker_->replay_run[r.arg[0]];
+    std::printf("most replays of one issue of pc %s: %llu, the kernel expects at least %u\n", hex(r.arg[0]).c_str(),
+                static_cast<unsigned long long>(run), r.arg[2]);
+    if (run < r.arg[2])
+      report_.fail(cycle_, "no issue of pc " + hex(r.arg[0]) + " was replayed " + std::to_string(r.arg[2]) +
+                               " times, the most was " + std::to_string(run));
   }
   for (const CfgRecord& r : image_.expect_words) {
     uint32_t got = l2_.read32(r.arg[0]);
