@@ -1,9 +1,15 @@
 #include "sct.inc"
 
+#ifndef ORDER_WAIT_WARPS
+#define ORDER_WAIT_WARPS 3
+#endif
 #ifndef ORDER_WAIT_RELEASER
 #define ORDER_WAIT_RELEASER 2
 #endif
-#define ORDER_WAIT_THREADS 96
+#ifndef ORDER_WAIT_RUN
+#define ORDER_WAIT_RUN 0
+#endif
+#define ORDER_WAIT_THREADS (32 * ORDER_WAIT_WARPS)
 #define ORDER_WAIT_ROUNDS 16
 
 // Two warps spin on a lock word with a load and a FENCE on every pass, so every pass misses the
@@ -12,11 +18,13 @@
 // refused for order. Its wake comes when a fill slot frees, and a spinner that misses the line
 // again before the replay gets it refused once more. Only the release store writes a line
 // that is ever loaded, so REPLAY_ORDER counts its refusals alone. One CTA per round, each with
-// its own lock line. The round sets the releaser's work and a delay that the second spinner adds
-// to every pass, so the two spinners drift against each other at a different rate in every
+// its own lock line. The round sets the releaser's work and a delay that every spinner but warp 0
+// adds to every pass, so the spinners drift against each other at a different rate in every
 // round. The releaser is warp 2 here (both spinners in partition 0 of the Small build, one in
 // each partition of the Large build) and warp 1 in the Large variant (both spinners in
-// partition 0, the releaser alone in partition 1).
+// partition 0, the releaser alone in partition 1). The crowd variants let every other warp
+// spin, which gets the woken store refused again, and ask for one release store replayed
+// ORDER_WAIT_RUN times.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -31,7 +39,7 @@ kernel:
   la a2, count
   add a2, a2, t0
   la s1, results
-  li t1, 3
+  li t1, ORDER_WAIT_WARPS
   mul t1, t1, a4
   add t1, t1, a1
   slli t1, t1, 7
@@ -97,7 +105,7 @@ count:
   .bss
   .align 7
 results:
-  .space 128 * 3 * ORDER_WAIT_ROUNDS
+  .space 128 * ORDER_WAIT_WARPS * ORDER_WAIT_ROUNDS
 
   sct_racy lock, lock + 128 * ORDER_WAIT_ROUNDS
   .set round, 0
@@ -111,5 +119,5 @@ results:
   sct_expect_word count + 128 * round, ORDER_WAIT_THREADS
   .set round, round + 1
   .endr
-  sct_expect_replay release, 1
+  sct_expect_replay release, 1, ORDER_WAIT_RUN
   sct_expect_apb 0x12C, 1

@@ -1,0 +1,4 @@
+#define ORDER_WAIT_WARPS 16
+#define ORDER_WAIT_RELEASER 15
+#define ORDER_WAIT_RUN 2
+#include "order_wait_lock.S"
