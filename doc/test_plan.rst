@@ -788,8 +788,8 @@ a fill slot or a queued miss by the time it replays. A warp that spins on a lock
 and a FENCE on every pass misses the lock line on every pass, because each FENCE invalidates the
 L1D, so the store that releases the lock meets the line with a miss in flight. If a spinner's
 next miss reaches the line between a slot free and the replay, the store is refused again, and
-no rule of the L1D limits how often that can happen (microarchitecture notes, fill slots). This
-kernel aims at that case.
+no rule of the L1D limits how often that can happen (microarchitecture notes, fill slots). These
+kernels aim at that case.
 
 .. list-table::
    :header-rows: 1
@@ -800,27 +800,43 @@ kernel aims at that case.
        warp runs an ALU loop and then releases the lock with a ``sw`` of zero. The spinners then
        store their pass counts, and every thread adds 1 to a counter with ``amoadd.w``. Sixteen
        CTAs run one after another, each on its own lock line, with the releaser's loop and a
-       delay that the second spinner adds to every pass set by the CTA index. Results are
-       compared with the reference model, which follows the spin through the racy loads of the
-       lock word, and the lock words and counters are also checked against their final values.
-       The kernel fails unless REPLAY_ORDER is non-zero and the release store was replayed.
-       Only the release store writes a line that is ever loaded, so REPLAY_ORDER counts its
-       refusals alone. The releaser is warp 2 (both spinners in partition 0 of the Small build,
-       one in each partition of the Large build) or warp 1 in the Large variant (both spinners
-       in partition 0, the releaser alone in partition 1)
+       delay that the spinners other than warp 0 add to every pass set by the CTA index. Results
+       are compared with the reference model, which follows the spin through the racy loads of
+       the lock word, and the lock words and counters are also checked against their final
+       values. The kernel fails unless REPLAY_ORDER is non-zero and the release store was
+       replayed. Only the release store writes a line that is ever loaded, so REPLAY_ORDER counts
+       its refusals alone. The releaser is warp 2 (both spinners in partition 0 of the Small
+       build, one in each partition of the Large build) or warp 1 in the Large variant (both
+       spinners in partition 0, the releaser alone in partition 1)
      - ``order_wait_lock``, ``order_wait_lock_slow`` (read latency 128, and 300 with a jitter
        of 8, Small), ``order_wait_lock_large``, ``order_wait_lock_slow_large`` (the same
        latencies, Large)
+   * - As above with every other warp spinning: seven spinners and the releaser in warp 7 on
+       the Small build, fifteen spinners and the releaser in warp 15 on the Large build. The
+       kernel also fails unless one issue of the release store was replayed at least twice,
+       that is refused again after its wake (``sct_expect_replay`` with a run length, counted by
+       the harness from the replays of each issue)
+     - ``order_wait_lock_crowd``, ``order_wait_lock_crowd_slow`` (read latency 128, and 200
+       with interleaved read beats, Small), ``order_wait_lock_crowd_large`` (read latency 128)
 
-On the present RTL all four pass. The release store is refused for order in 11 to 14 of the 16
-CTAs (REPLAY_ORDER reads 12 and 14 on the Small build, 11 and 13 on the Large build) and in each
-of them the retire trace shows exactly one replay, which is accepted. The replay issues 6 or 7
-cycles after the last beat of the lock line's refill, and the next read of the line leaves on AR
-at least 15 cycles after a last beat (74 at read latency 300), so the second refusal is not
-reached and the test does not show the unbounded wait. The runs take 42,508 to 47,721 cycles
-against a limit of 200,000. A scratch copy with the lock words initialized to zero, so that the
-spinners leave at once, fails on the Small build with REPLAY_ORDER at 0 and no replay of the
-release store.
+On the present RTL all seven pass, so none shows the unbounded wait. With two spinners the
+release store is refused for order in 11 to 14 of the 16 CTAs (REPLAY_ORDER reads 12 and 14 on
+the Small build, 11 and 13 on the Large build), and in each of them the retire trace shows
+exactly one replay, which is accepted. The replay issues 6 or 7 cycles after the last beat of the
+lock line's refill, and the next read of the line leaves on AR at least 15 cycles after a last
+beat (74 at read latency 300), so the second refusal is not reached. With the crowd of spinners
+it is. One release store is refused twice in ``order_wait_lock_crowd`` and
+``order_wait_lock_crowd_slow`` (REPLAY_ORDER 12 each, in 11 CTAs) and one three times in
+``order_wait_lock_crowd_large`` (REPLAY_ORDER 11, in 9 CTAs). In the first of these the store is
+refused while the lock line is read, is replayed 7 cycles after the last beat and is refused
+again, because a spinner has already missed the line anew (its AR leaves 9 cycles after that
+last beat), and its next replay, 7 cycles after the next last beat, is accepted. The runs take
+42,508 to 71,235 cycles against limits of 200,000 (two spinners) and 300,000 (crowd).
+
+A scratch copy with the lock words initialized to zero, so that the spinners leave at once,
+fails on the Small build with REPLAY_ORDER at 0 and no replay of the release store. The
+two-spinner kernel built with a run length of 2 fails on the Small build at read latency 128,
+where the most replays of one issue is 1.
 
 Fill-slot counterexamples at the L1D ports
 ------------------------------------------
