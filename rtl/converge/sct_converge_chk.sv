@@ -3,8 +3,9 @@ module sct_converge_chk
   import sct_pkg::*;
 #(
     parameter  int unsigned THREADS = 32,
-    parameter  int unsigned WARPS   = 16,
-    localparam int unsigned WIDX_W  = (WARPS > 1) ? $clog2(WARPS) : 1
+    parameter  int unsigned WARPS    = 16,
+    parameter  int unsigned BARRIERS = 16,
+    localparam int unsigned WIDX_W   = (WARPS > 1) ? $clog2(WARPS) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +17,9 @@ module sct_converge_chk
     input logic [THREADS-1:0] bar_wait_q[WARPS],
     input logic [THREADS-1:0] yielded_q [WARPS],
     input logic [THREADS-1:0] exited_q  [WARPS],
+
+    input logic [BARRIERS-1:0][THREADS-1:0] part_q  [WARPS],
+    input logic [BARRIERS-1:0][THREADS-1:0] arrive_q[WARPS],
 
     input logic              init_valid_i,
     input logic [WIDX_W-1:0] init_warp_i,
@@ -39,21 +43,32 @@ module sct_converge_chk
     input logic [WIDX_W-1:0] finish_warp_o,
     input logic              bar_valid_o,
 
-    input logic       [       15:0]       backward_q     [WARPS],
-    input logic       [  WARPS-1:0]       redirect_pend_q,
-    input logic       [  WARPS-1:0]       select_req_q,
-    input logic       [  WARPS-1:0]       select_busy_q,
-    input logic       [  WARPS-1:0]       select_stale_q,
-    input logic                           x_valid_q,
-    input logic       [ WIDX_W-1:0]       x_warp_q,
-    input ctrl_kind_e                     x_kind_q,
-    input logic       [THREADS-1:0]       x_group_q,
-    input logic       [THREADS-1:0][31:0] x_next_q,
-    input logic       [THREADS-1:0]       x_back_q,
-    input word_t                          x_lead_pc_q,
-    input logic                           x_backward,
-    input logic                           x_effect,
-    input logic       [       15:0]       yield_limit_i,
+    input logic       [        15:0]       backward_q      [WARPS],
+    input logic       [   WARPS-1:0]       redirect_pend_q,
+    input logic       [   WARPS-1:0]       select_req_q,
+    input logic       [   WARPS-1:0]       select_busy_q,
+    input logic       [   WARPS-1:0]       select_stale_q,
+    input logic                            x_valid_q,
+    input logic       [  WIDX_W-1:0]       x_warp_q,
+    input ctrl_kind_e                      x_kind_q,
+    input logic       [ THREADS-1:0]       x_group_q,
+    input logic       [ THREADS-1:0][31:0] x_next_q,
+    input word_t                           x_lead_pc_q,
+    input logic       [   WARPS-1:0]       x_onehot_q,
+    input logic       [BARRIERS-1:0]       x_bar_onehot_q,
+    input logic                            x_uniform_q,
+    input logic       [        15:0]       x_count_q,
+    input logic                            x_wait_release_q,
+    input logic                            x_finish_q,
+    input logic       [ THREADS-1:0]       x_part_new_q,
+    input logic       [ THREADS-1:0]       x_arrive_new_q,
+    input logic       [ THREADS-1:0]       x_cb_arrived_q,
+    input logic       [ THREADS-1:0]       x_exit_exited_q,
+    input logic       [ THREADS-1:0]       x_unblock_q,
+    input logic       [BARRIERS-1:0]       x_exit_release_q,
+    input logic                            x_backward,
+    input logic                            x_effect,
+    input logic       [        15:0]       yield_limit_i,
 
     // Search stages, oldest last
     input logic [       3:0] stage_valid,
@@ -176,14 +191,24 @@ module sct_converge_chk
   else $error("converge: held transfer of warp %0d has no group", x_warp_q);
 
   // HELD TRANSFER
-  // The group, its lead PC and the backward lanes are taken at acceptance, so they must match
-  // what the resolve would read from the warp state and the transfer.
-  word_t               accept_pc_q;
-  word_t               lead_next;
-  logic  [THREADS-1:0] back_lanes;
+  // The group, its lead PC and the checks of the warp state are taken at acceptance, so they
+  // must match what the resolve would form from the warp state and the transfer.
+  word_t                accept_pc_q;
+  logic  [         3:0] accept_barrier_q;
+  word_t                lead_next;
+  logic  [ THREADS-1:0] back_lanes;
+  logic                 uniform;
+  logic  [ THREADS-1:0] part;
+  logic  [ THREADS-1:0] arrive;
+  logic  [ THREADS-1:0] exit_exited;
+  logic  [ THREADS-1:0] unblock;
+  logic  [BARRIERS-1:0] exit_release;
 
   always_ff @(posedge clk_i) begin
-    if (accept) accept_pc_q <= branch_pc_i;
+    if (accept) begin
+      accept_pc_q      <= branch_pc_i;
+      accept_barrier_q <= branch_barrier_i;
+    end
   end
 
   always_comb begin
@@ -191,17 +216,47 @@ module sct_converge_chk
     for (int lane = THREADS - 1; lane >= 0; lane--) begin
       if (x_group_q[lane]) lead_next = x_next_q[lane];
     end
-    for (int lane = 0; lane < THREADS; lane++) back_lanes[lane] = x_next_q[lane] <= accept_pc_q;
+    uniform = 1'b1;
+    for (int lane = 0; lane < THREADS; lane++) begin
+      back_lanes[lane] = x_next_q[lane] <= accept_pc_q;
+      if (x_group_q[lane] && x_next_q[lane] != lead_next) uniform = 1'b0;
+    end
+    part = part_q[x_warp_q][accept_barrier_q%BARRIERS];
+    arrive = arrive_q[x_warp_q][accept_barrier_q%BARRIERS];
+    exit_exited = exited_q[x_warp_q] | x_group_q;
+    unblock = '0;
+    for (int b = 0; b < BARRIERS; b++) begin
+      exit_release[b] = (part_q[x_warp_q][b] & ~exit_exited & ~arrive_q[x_warp_q][b]) == '0;
+      if (exit_release[b]) unblock = unblock | (arrive_q[x_warp_q][b] & cb_wait_q[x_warp_q]);
+    end
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      x_valid_q |-> x_onehot_q == WARPS'(1) << x_warp_q &&
+      x_bar_onehot_q == BARRIERS'(1) << (accept_barrier_q % BARRIERS))
+  else $error("converge: held warp or barrier decode of warp %0d is wrong", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      x_valid_q |-> x_uniform_q == uniform && x_backward == ((back_lanes & x_group_q) != '0) &&
+      x_count_q == backward_q[x_warp_q])
+  else $error("converge: held branch checks of warp %0d are wrong", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      x_valid_q |-> x_wait_release_q == ((part & ~exited_q[x_warp_q] & ~(arrive | x_group_q)) == '0) &&
+      x_part_new_q == (part | x_group_q) && x_arrive_new_q == (arrive | x_group_q) &&
+      x_cb_arrived_q == (arrive & cb_wait_q[x_warp_q]))
+  else $error("converge: held barrier masks of warp %0d are wrong", x_warp_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      x_valid_q |-> x_exit_exited_q == exit_exited && x_exit_release_q == exit_release &&
+      x_unblock_q == unblock && x_finish_q == (exit_exited == launch_q[x_warp_q]))
+  else $error("converge: held exit masks of warp %0d are wrong", x_warp_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_group_q == group_q[x_warp_q])
   else $error("converge: held group of warp %0d differs from its group", x_warp_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_lead_pc_q == lead_next)
   else $error("converge: held lead PC of warp %0d is not its lowest lane's", x_warp_q);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) x_valid_q |-> x_back_q == back_lanes)
-  else $error("converge: held backward lanes of warp %0d are wrong", x_warp_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> running_q[hold_warp_q])
   else $error("converge: waiting transfer of warp %0d without a redirect", hold_warp_q);
@@ -332,8 +387,9 @@ module sct_converge_chk
 endmodule
 
 bind sct_converge_core sct_converge_chk #(
-    .THREADS(THREADS),
-    .WARPS  (WARPS)
+    .THREADS (THREADS),
+    .WARPS   (WARPS),
+    .BARRIERS(BARRIERS)
 ) u_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -344,6 +400,8 @@ bind sct_converge_core sct_converge_chk #(
     .bar_wait_q(bar_wait_q),
     .yielded_q(yielded_q),
     .exited_q(exited_q),
+    .part_q(part_q),
+    .arrive_q(arrive_q),
     .init_valid_i(init_valid_i),
     .init_warp_i(init_warp_i),
     .branch_valid_i(branch_valid_i),
@@ -372,8 +430,19 @@ bind sct_converge_core sct_converge_chk #(
     .x_kind_q(x_kind_q),
     .x_group_q(x_group_q),
     .x_next_q(x_next_q),
-    .x_back_q(x_back_q),
     .x_lead_pc_q(x_lead_pc_q),
+    .x_onehot_q(x_onehot_q),
+    .x_bar_onehot_q(x_bar_onehot_q),
+    .x_uniform_q(x_uniform_q),
+    .x_count_q(x_count_q),
+    .x_wait_release_q(x_wait_release_q),
+    .x_finish_q(x_finish_q),
+    .x_part_new_q(x_part_new_q),
+    .x_arrive_new_q(x_arrive_new_q),
+    .x_cb_arrived_q(x_cb_arrived_q),
+    .x_exit_exited_q(x_exit_exited_q),
+    .x_unblock_q(x_unblock_q),
+    .x_exit_release_q(x_exit_release_q),
     .x_backward(x_backward),
     .x_effect(x_effect),
     .yield_limit_i(yield_limit_i),

@@ -108,10 +108,23 @@ module sct_converge_core
   widx_t x_warp_q;
   ctrl_kind_e x_kind_q;
   logic [THREADS-1:0][31:0] x_next_q;  // each lane's next PC
-  mask_t x_back_q;  // lanes whose next PC is not above the transfer's PC
-  logic [BAR_W-1:0] x_barrier_q;
+  logic [WARPS-1:0] x_onehot_q;  // x_warp_q decoded
+  logic [BARRIERS-1:0] x_bar_onehot_q;
   mask_t x_group_q;  // the warp's group at acceptance
   word_t x_lead_pc_q;  // next PC of that group's lowest lane
+
+  // Checks and masks of the warp's state, formed at acceptance
+  logic x_uniform_q;
+  logic x_backward_q;
+  count_t x_count_q;
+  logic x_wait_release_q;
+  logic x_finish_q;
+  mask_t x_part_new_q;  // participation after cb.add
+  mask_t x_arrive_new_q;  // arrival after a blocking cb.wait
+  mask_t x_cb_arrived_q;  // blocked threads that arrived at the barrier
+  mask_t x_exit_exited_q;
+  mask_t x_unblock_q;  // threads freed by the exit's barrier check
+  logic [BARRIERS-1:0] x_exit_release_q;
 
   // SEARCH PIPELINE
   logic p1_valid_q;
@@ -192,24 +205,13 @@ module sct_converge_core
   // RESOLVE
   widx_t xw;
   mask_t x_group;
-  logic [WARPS-1:0] limit_near;  // one more taken backward branch reaches the limit
   logic [WARPS-1:0] others_waiting;  // ready or yielded threads outside the group
-  logic [WARPS-1:0] exit_finishes;
   count_t limit_less_one;
-  mask_t x_exited;
-  mask_t x_cb_wait;
-  mask_t x_part;
-  mask_t x_arrive;
-  mask_t x_arrive_new;
-  mask_t x_exit_exited;
-  mask_t x_unblock;  // threads freed by the exit's barrier check
-  logic [BARRIERS-1:0] x_exit_release;
   logic x_uniform;
   logic x_backward;
   count_t x_count_inc;
   count_t x_limit;
   logic x_limit_hit;
-  logic x_wait_release;
   logic x_finish;
   fate_e x_fate;
   logic x_job;
@@ -222,52 +224,25 @@ module sct_converge_core
 
   assign xw = x_warp_q;
   assign x_group = x_group_q;
-  assign x_exited = exited_q[xw];
-  assign x_cb_wait = cb_wait_q[xw];
-  assign x_part = part_q[xw][x_barrier_q];
-  assign x_arrive = arrive_q[xw][x_barrier_q];
+  assign x_uniform = x_uniform_q;
+  assign x_backward = x_backward_q;
+  assign x_finish = x_finish_q;
 
-  always_comb begin
-    logic [THREADS-1:0] same;
-
-    for (int unsigned lane = 0; lane < THREADS; lane++) begin
-      same[lane] = x_next_q[lane] == x_lead_pc_q;
-    end
-    x_uniform  = &(same | ~x_group);
-    x_backward = |(x_back_q & x_group);
-  end
-
-  // PER-WARP CHECKS
-  // The limit, waiting and finish checks are formed for every warp, so that x_warp_q selects
-  // one bit of each and not the counts and masks behind them. A saturated count still hits.
-  assign x_count_inc = (backward_q[xw] == '1) ? backward_q[xw] : backward_q[xw] + count_t'(1);
+  // A saturated count still hits the limit.
+  assign x_count_inc = (x_count_q == '1) ? x_count_q : x_count_q + count_t'(1);
   assign x_limit = (yield_limit_i == '0) ? count_t'(1) : yield_limit_i;
   assign limit_less_one = x_limit - count_t'(1);
 
   for (genvar w = 0; w < WARPS; w++) begin : g_warp_check
-    assign limit_near[w] = backward_q[w] >= limit_less_one;
     assign others_waiting[w] = (ready_q[w] | yielded_q[w]) != '0;
-    assign exit_finishes[w] = (exited_q[w] | x_group) == launch_q[w];
   end
 
-  assign x_limit_hit = x_backward && limit_near[xw] && others_waiting[xw];
-
-  assign x_arrive_new = x_arrive | x_group;
-  assign x_wait_release = (x_part & ~x_exited & ~x_arrive_new) == '0;
-
-  assign x_exit_exited = x_exited | x_group;
-  always_comb begin
-    x_unblock = '0;
-    for (int unsigned b = 0; b < BARRIERS; b++) begin
-      x_exit_release[b] = (part_q[xw][b] & ~x_exit_exited & ~arrive_q[xw][b]) == '0;
-      if (x_exit_release[b]) x_unblock = x_unblock | (arrive_q[xw][b] & x_cb_wait);
-    end
-  end
-  assign x_finish = exit_finishes[xw];
+  assign x_limit_hit = x_backward && (x_count_q >= limit_less_one) &&
+      ((others_waiting & x_onehot_q) != '0);
 
   always_comb begin
     x_fate = FATE_CONTINUE;
-    x_count_new = backward_q[xw];
+    x_count_new = x_count_q;
     unique case (x_kind_q)
       CTRL_BRANCH, CTRL_JUMP: begin
         if (x_limit_hit) begin
@@ -284,7 +259,7 @@ module sct_converge_core
       end
       CTRL_EXIT: x_fate = FATE_EXITED;
       CTRL_CB_ADD: x_fate = FATE_CONTINUE;
-      CTRL_CB_WAIT: x_fate = x_wait_release ? FATE_CONTINUE : FATE_CB;
+      CTRL_CB_WAIT: x_fate = x_wait_release_q ? FATE_CONTINUE : FATE_CB;
       CTRL_BAR_SYNC: x_fate = FATE_BAR;
       default: x_fate = FATE_CONTINUE;
     endcase
@@ -293,7 +268,7 @@ module sct_converge_core
   // A search runs for every fate but continue; a finished warp has nothing left to search.
   assign x_merge = (x_fate inside {FATE_READY, FATE_YIELDED, FATE_CB, FATE_BAR}) ? x_group : '0;
   assign x_job = x_group != '0 && x_fate != FATE_CONTINUE && !(x_fate == FATE_EXITED && x_finish);
-  assign x_kill = init_valid_i && init_warp_i == xw;
+  assign x_kill = init_valid_i && x_onehot_q[init_warp_i];
   assign x_fire = x_valid_q && !x_kill && (!x_job || !wb_valid_q);
 
   // A transfer for a warp without a group cannot come from the ALU; it is dropped.
@@ -402,13 +377,50 @@ module sct_converge_core
   mask_t x_group_d;
   mask_t x_lead_d;
   word_t x_lead_pc_d;
+  mask_t x_back_d;
+  logic  x_uniform_d;
 
   always_comb begin
+    logic [THREADS-1:0] same;
+
     x_group_d = group_q[branch_warp_i];
     x_lead_d = x_group_d & (~x_group_d + mask_t'(1));
     x_lead_pc_d = '0;
     for (int unsigned lane = 0; lane < THREADS; lane++) begin
       if (x_lead_d[lane]) x_lead_pc_d = x_lead_pc_d | accept_next[lane];
+    end
+    for (int unsigned lane = 0; lane < THREADS; lane++) begin
+      same[lane] = accept_next[lane] == x_lead_pc_d;
+      x_back_d[lane] = accept_next[lane] <= branch_pc_i;
+    end
+    x_uniform_d = &(same | ~x_group_d);
+  end
+
+  // HELD WARP STATE
+  // The exited and blocked masks, the barriers and the backward count of a warp also change only
+  // by its own resolve or a launch, so the checks and masks of the resolve are formed from them
+  // at accept. This keeps the warp index off the paths into the per-warp state.
+  mask_t accept_exited;
+  mask_t accept_cb_wait;
+  mask_t accept_part;
+  mask_t accept_arrive;
+  mask_t accept_exit_exited;
+  mask_t accept_unblock;
+  logic [BARRIERS-1:0] accept_release;
+
+  assign accept_exited = exited_q[branch_warp_i];
+  assign accept_cb_wait = cb_wait_q[branch_warp_i];
+  assign accept_part = part_q[branch_warp_i][BAR_W'(branch_barrier_i)];
+  assign accept_arrive = arrive_q[branch_warp_i][BAR_W'(branch_barrier_i)];
+  assign accept_exit_exited = accept_exited | x_group_d;
+
+  always_comb begin
+    accept_unblock = '0;
+    for (int unsigned b = 0; b < BARRIERS; b++) begin
+      accept_release[b] =
+          (part_q[branch_warp_i][b] & ~accept_exit_exited & ~arrive_q[branch_warp_i][b]) == '0;
+      if (accept_release[b])
+        accept_unblock = accept_unblock | (arrive_q[branch_warp_i][b] & accept_cb_wait);
     end
   end
 
@@ -458,46 +470,52 @@ module sct_converge_core
     end
 
     // Resolved transfer
-    if (x_effect) begin
-      backward_d[xw] = x_count_new;
-      unique case (x_fate)
-        FATE_CONTINUE: begin
-          group_pc_d[xw] = x_lead_pc_q;
-          if (x_kind_q == CTRL_CB_ADD) begin
-            part_d[xw][x_barrier_q] = x_part | x_group;
+    for (int unsigned w = 0; w < WARPS; w++) begin
+      if (x_effect && x_onehot_q[w]) begin
+        backward_d[w] = x_count_new;
+        unique case (x_fate)
+          FATE_CONTINUE: begin
+            group_pc_d[w] = x_lead_pc_q;
+            for (int unsigned b = 0; b < BARRIERS; b++) begin
+              if (x_bar_onehot_q[b] && x_kind_q == CTRL_CB_ADD) part_d[w][b] = x_part_new_q;
+              if (x_bar_onehot_q[b] && x_kind_q == CTRL_CB_WAIT) begin
+                part_d[w][b]   = '0;
+                arrive_d[w][b] = '0;
+              end
+            end
+            if (x_kind_q == CTRL_CB_WAIT) begin
+              group_d[w]   = x_group | x_cb_arrived_q;
+              cb_wait_d[w] = cb_wait_d[w] & ~x_cb_arrived_q;
+            end
+            redirect_pend_d[w] = 1'b1;
           end
-          if (x_kind_q == CTRL_CB_WAIT) begin
-            group_d[xw] = x_group | (x_arrive & x_cb_wait);
-            cb_wait_d[xw] = cb_wait_d[xw] & ~x_arrive;
-            part_d[xw][x_barrier_q] = '0;
-            arrive_d[xw][x_barrier_q] = '0;
-          end
-          redirect_pend_d[xw] = 1'b1;
-        end
-        FATE_READY: ready_d[xw] = ready_d[xw] | x_group;
-        FATE_YIELDED: yielded_d[xw] = yielded_d[xw] | x_group;
-        FATE_CB: begin
-          cb_wait_d[xw] = cb_wait_d[xw] | x_group;
-          arrive_d[xw][x_barrier_q] = x_arrive_new;
-        end
-        FATE_BAR: bar_wait_d[xw] = bar_wait_d[xw] | x_group;
-        FATE_EXITED: begin
-          exited_d[xw]  = x_exit_exited;
-          ready_d[xw]   = ready_d[xw] | x_unblock;
-          cb_wait_d[xw] = cb_wait_d[xw] & ~x_unblock;
-          for (int unsigned b = 0; b < BARRIERS; b++) begin
-            if (x_exit_release[b]) begin
-              part_d[xw][b]   = '0;
-              arrive_d[xw][b] = '0;
+          FATE_READY: ready_d[w] = ready_d[w] | x_group;
+          FATE_YIELDED: yielded_d[w] = yielded_d[w] | x_group;
+          FATE_CB: begin
+            cb_wait_d[w] = cb_wait_d[w] | x_group;
+            for (int unsigned b = 0; b < BARRIERS; b++) begin
+              if (x_bar_onehot_q[b]) arrive_d[w][b] = x_arrive_new_q;
             end
           end
+          FATE_BAR: bar_wait_d[w] = bar_wait_d[w] | x_group;
+          FATE_EXITED: begin
+            exited_d[w]  = x_exit_exited_q;
+            ready_d[w]   = ready_d[w] | x_unblock_q;
+            cb_wait_d[w] = cb_wait_d[w] & ~x_unblock_q;
+            for (int unsigned b = 0; b < BARRIERS; b++) begin
+              if (x_exit_release_q[b]) begin
+                part_d[w][b]   = '0;
+                arrive_d[w][b] = '0;
+              end
+            end
+          end
+          default: ;
+        endcase
+        if (x_fate != FATE_CONTINUE) group_d[w] = '0;
+        if (x_issue) begin
+          select_busy_d[w]  = 1'b1;
+          select_stale_d[w] = 1'b0;
         end
-        default: ;
-      endcase
-      if (x_fate != FATE_CONTINUE) group_d[xw] = '0;
-      if (x_issue) begin
-        select_busy_d[xw]  = 1'b1;
-        select_stale_d[xw] = 1'b0;
       end
     end
 
@@ -600,12 +618,21 @@ module sct_converge_core
       x_warp_q <= branch_warp_i;
       x_kind_q <= branch_kind_i;
       x_next_q <= accept_next;
-      for (int unsigned lane = 0; lane < THREADS; lane++) begin
-        x_back_q[lane] <= accept_next[lane] <= branch_pc_i;
-      end
-      x_barrier_q <= BAR_W'(branch_barrier_i);
-      x_group_q   <= x_group_d;
+      x_onehot_q <= WARPS'(1) << branch_warp_i;
+      x_bar_onehot_q <= BARRIERS'(1) << BAR_W'(branch_barrier_i);
+      x_group_q <= x_group_d;
       x_lead_pc_q <= x_lead_pc_d;
+      x_uniform_q <= x_uniform_d;
+      x_backward_q <= (x_back_d & x_group_d) != '0;
+      x_count_q <= backward_q[branch_warp_i];
+      x_wait_release_q <= (accept_part & ~accept_exited & ~(accept_arrive | x_group_d)) == '0;
+      x_finish_q <= accept_exit_exited == launch_q[branch_warp_i];
+      x_part_new_q <= accept_part | x_group_d;
+      x_arrive_new_q <= accept_arrive | x_group_d;
+      x_cb_arrived_q <= accept_arrive & accept_cb_wait;
+      x_exit_exited_q <= accept_exit_exited;
+      x_unblock_q <= accept_unblock;
+      x_exit_release_q <= accept_release;
     end
     if (x_issue || queue_issue) begin
       p1_warp_q  <= x_issue ? xw : queue_warp;
