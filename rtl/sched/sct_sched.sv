@@ -91,6 +91,7 @@ module sct_sched
   logic [SOURCES-1:0] cu_read_q[NUM_CU];
 
   lwarp_id_t last_warp_q;
+  logic [WARPS-1:0] last_grant_q;  // last_warp_q decoded
   logic [DIV_COUNT_W-1:0] div_count_q;  // divides issued and not yet started by the divider
   logic [WARPS-1:0] div_wait_q;  // head divide held for its credit or turn
   lwarp_id_t div_last_q;  // warp of the last divide issued
@@ -129,8 +130,11 @@ module sct_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WARPS-1:0] starve_candidate;
   logic [WARPS-1:0] rr_upper;
-  lwarp_id_t oldest_warp;
-  lwarp_id_t rr_warp;
+  logic [WARPS-1:0] rr_above;  // candidates after the last warp
+  logic [WARPS-1:0] rr_grant;
+  logic [WARPS-1:0] new_grant;  // new_warp decoded
+  logic [WARPS-1:0] head_sfu;
+  logic [WARPS-1:0] head_lsu;
   lwarp_id_t new_warp;
   logic rq_pick_valid;
   lwarp_id_t rq_pick_warp;
@@ -354,42 +358,59 @@ module sct_sched
       .older_o      (age_older)
   );
 
-  always_comb begin
-    oldest_warp = '0;
-    for (int i = 0; i < WARPS; i++) begin
-      if (age_grant[i]) oldest_warp = lwarp_id_t'(i);
-    end
-  end
-
+  // The pick is formed one-hot, and the head entry and its fields are taken by AND-OR from the
+  // grant, so that the encoded warp index stays off the paths into the issue and collector-unit
+  // registers.
   always_comb begin
     for (int i = 0; i < WARPS; i++) rr_upper[i] = (lwarp_id_t'(i) > last_warp_q);
   end
 
+  assign rr_above = candidate & rr_upper;
+
   always_comb begin
-    rr_warp = '0;
+    rr_grant = '0;
     for (int i = WARPS - 1; i >= 0; i--) begin
-      if (candidate[i]) rr_warp = lwarp_id_t'(i);
+      if (candidate[i]) rr_grant = WARPS'(1) << i;
     end
-    for (int i = WARPS - 1; i >= 0; i--) begin
-      if (candidate[i] && rr_upper[i]) begin
-        rr_warp = lwarp_id_t'(i);
+    if (rr_above != '0) begin
+      rr_grant = '0;
+      for (int i = WARPS - 1; i >= 0; i--) begin
+        if (rr_above[i]) rr_grant = WARPS'(1) << i;
       end
     end
   end
 
   always_comb begin
-    if (|starve_candidate) new_warp = oldest_warp;
-    else if (ctrl.sched_mode) new_warp = rr_warp;
-    else if (candidate[last_warp_q]) new_warp = last_warp_q;
-    else new_warp = oldest_warp;
+    if (|starve_candidate) new_grant = age_grant;
+    else if (ctrl.sched_mode) new_grant = rr_grant;
+    else if ((candidate & last_grant_q) != '0) new_grant = last_grant_q;
+    else new_grant = age_grant;
+  end
+
+  always_comb begin
+    new_warp = '0;
+    for (int i = 0; i < WARPS; i++) begin
+      if (new_grant[i]) new_warp = new_warp | lwarp_id_t'(i);
+    end
+  end
+
+  for (genvar l = 0; l < WARPS; l++) begin : g_head_pipe
+    assign head_sfu[l] = ibuf.head[l].uop.pipe == PIPE_SFU;
+    assign head_lsu[l] = ibuf.head[l].uop.pipe == PIPE_LSU;
   end
 
   assign take_new = (|starve_candidate) || (!rq_pick_valid && (|candidate));
   assign take_replay = !(|starve_candidate) && rq_pick_valid;
-  assign trap_now = take_new && head_trap[new_warp];
-  assign issue_now = take_replay || (take_new && !head_trap[new_warp]);
+  assign trap_now = take_new && ((new_grant & head_trap) != '0);
+  assign issue_now = take_replay || (take_new && ((new_grant & head_trap) == '0));
 
-  assign new_entry = ibuf.head[new_warp];
+  always_comb begin
+    new_entry = '0;
+    for (int i = 0; i < WARPS; i++) begin
+      if (new_grant[i]) new_entry = new_entry | ibuf.head[i];
+    end
+  end
+
   assign rq_pick_slot = rq_pick_seq[MEM_SLOT_W-1:0];
   assign pick_uop = take_replay ? mem_uop[rq_pick_warp][rq_pick_slot] : new_entry.uop;
 
@@ -450,7 +471,7 @@ module sct_sched
 
     // The warp's state takes its own head entry, which is the entry the pick selects whenever
     // new_here is set, so only the pick comes late.
-    assign new_here  = issue_now && !take_replay && (new_warp == lwarp_id_t'(l));
+    assign new_here  = issue_now && !take_replay && new_grant[l];
     assign own_uop   = ibuf.head[l].uop;
     assign new_class = class_of(own_uop.pipe, own_uop.mem.kind);
 
@@ -541,7 +562,7 @@ module sct_sched
         if (new_here && own_uop.serial) serial_q[l] <= 1'b1;
         else if (inflight_next == '0) serial_q[l] <= 1'b0;
 
-        if (trap_now && (new_warp == lwarp_id_t'(l))) trapped_q[l] <= 1'b1;
+        if (trap_now && new_grant[l]) trapped_q[l] <= 1'b1;
 
         if (abort_local[l] || (new_here && is_divide(own_uop.pipe, own_uop.func)))
           div_wait_q[l] <= 1'b0;
@@ -585,8 +606,8 @@ module sct_sched
       for (int c = 0; c < NUM_CU; c++) begin
         if (issue_now && (cu_pick == cu_id_t'(c))) begin
           cu_busy_q[c] <= 1'b1;
-          cu_sfu_q[c]  <= (pick_uop.pipe == PIPE_SFU);
-          cu_lsu_q[c]  <= (pick_uop.pipe == PIPE_LSU);
+          cu_sfu_q[c]  <= take_replay ? (pick_uop.pipe == PIPE_SFU) : |(new_grant & head_sfu);
+          cu_lsu_q[c]  <= take_replay ? (pick_uop.pipe == PIPE_LSU) : |(new_grant & head_lsu);
         end else if (issue.collected[c]) begin
           cu_busy_q[c] <= 1'b0;
         end
@@ -612,8 +633,13 @@ module sct_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) last_warp_q <= '0;
-    else if (take_new && !trap_now) last_warp_q <= new_warp;
+    if (!rst_ni) begin
+      last_warp_q  <= '0;
+      last_grant_q <= WARPS'(1);
+    end else if (take_new && !trap_now) begin
+      last_warp_q  <= new_warp;
+      last_grant_q <= new_grant;
+    end
   end
 
   // DIVIDE CREDITS
