@@ -186,7 +186,9 @@ module sct_dispatch_alloc
   logic [NUM_PARTITIONS-1:0] gran_found;
   lwarp_id_t place_local[NUM_PARTITIONS];
   granule_t place_base[NUM_PARTITIONS];
+  logic [REG_GRANULES-1:0] place_first[NUM_PARTITIONS];  // place_base decoded
   logic [REG_GRANULES-1:0] place_grans[NUM_PARTITIONS];
+  logic [7:0] gran_span;  // desc_grans_q as a thermometer
 
   assign step_part = (NUM_PARTITIONS > 1) ? PART_W'(start_part_q ^ step_q[0]) : '0;
 
@@ -216,11 +218,25 @@ module sct_dispatch_alloc
       end
       slot_ok[p] = slot_found;
       gran_found[p] = |gran_ok[p];
+    end
+
+    // The granules are marked from the first fit, decoded apart from place_base, so that the
+    // encode and the range compare stay off the path back into the free map.
+    always_comb begin
       for (int g = 0; g < REG_GRANULES; g++) begin
-        place_grans[p][g] = (g >= int'(place_base[p])) &&
-            (g < int'(place_base[p]) + int'(desc_grans_q));
+        place_first[p][g] = gran_ok[p][g] && ((gran_ok[p] & ((REG_GRANULES'(1) << g) - 1'b1)) == '0);
+      end
+      for (int g = 0; g < REG_GRANULES; g++) begin
+        place_grans[p][g] = 1'b0;
+        for (int k = 0; k <= g && k < 8; k++) begin
+          if (gran_span[k] && place_first[p][g-k]) place_grans[p][g] = 1'b1;
+        end
       end
     end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) gran_span[k] = k < int'(desc_grans_q);
   end
 
   // Select the step's partition by compare, so that the Small build never indexes past its one
