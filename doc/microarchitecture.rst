@@ -81,6 +81,11 @@ Convergence (``sct_branch_if``, ``sct_redirect_if``, ``sct_cta_if``)
   uniform one is redirected 3 cycles after acceptance, and one that dissolves the group after
   about 7 (row read, three-stage lowest-PC search, row write-back). ``ready`` drops for one cycle
   after each accepted transfer.
+- While a transfer is held, only its own resolve or a launch of its warp can change the warp's
+  group, exited and blocked masks, barriers and backward count. The checks and masks that the
+  resolve needs are therefore formed from them at acceptance and held with the transfer. Of the
+  live warp state the resolve reads only whether the warp has ready or yielded threads, through a
+  decoded warp index.
 - The yield limit is compared when a backward transfer resolves. The count saturates at 65535.
 - A barrier release that lands during a warp's search restarts the search. A launch discards the
   warp's held transfer, search and pending redirect.
