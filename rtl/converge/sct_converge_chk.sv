@@ -53,6 +53,7 @@ module sct_converge_chk
     input ctrl_kind_e                      x_kind_q,
     input logic       [ THREADS-1:0]       x_group_q,
     input logic       [ THREADS-1:0][31:0] x_next_q,
+    input logic       [ THREADS-1:0]       x_back_q,
     input word_t                           x_lead_pc_q,
     input logic       [   WARPS-1:0]       x_onehot_q,
     input logic       [BARRIERS-1:0]       x_bar_onehot_q,
@@ -237,7 +238,7 @@ module sct_converge_chk
   else $error("converge: held warp or barrier decode of warp %0d is wrong", x_warp_q);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      x_valid_q |-> x_uniform_q == uniform && x_backward == ((back_lanes & x_group_q) != '0) &&
+      x_valid_q |-> x_uniform_q == uniform && x_back_q == back_lanes &&
       x_count_q == backward_q[x_warp_q])
   else $error("converge: held branch checks of warp %0d are wrong", x_warp_q);
 
@@ -430,6 +431,7 @@ bind sct_converge_core sct_converge_chk #(
     .x_kind_q(x_kind_q),
     .x_group_q(x_group_q),
     .x_next_q(x_next_q),
+    .x_back_q(x_back_q),
     .x_lead_pc_q(x_lead_pc_q),
     .x_onehot_q(x_onehot_q),
     .x_bar_onehot_q(x_bar_onehot_q),

@@ -108,6 +108,7 @@ module sct_converge_core
   widx_t x_warp_q;
   ctrl_kind_e x_kind_q;
   logic [THREADS-1:0][31:0] x_next_q;  // each lane's next PC
+  mask_t x_back_q;  // lanes whose next PC is not above the transfer's PC
   logic [WARPS-1:0] x_onehot_q;  // x_warp_q decoded
   logic [BARRIERS-1:0] x_bar_onehot_q;
   mask_t x_group_q;  // the warp's group at acceptance
@@ -115,7 +116,6 @@ module sct_converge_core
 
   // Checks and masks of the warp's state, formed at acceptance
   logic x_uniform_q;
-  logic x_backward_q;
   count_t x_count_q;
   logic x_wait_release_q;
   logic x_finish_q;
@@ -225,7 +225,7 @@ module sct_converge_core
   assign xw = x_warp_q;
   assign x_group = x_group_q;
   assign x_uniform = x_uniform_q;
-  assign x_backward = x_backward_q;
+  assign x_backward = (x_back_q & x_group) != '0;
   assign x_finish = x_finish_q;
 
   // A saturated count still hits the limit.
@@ -623,7 +623,7 @@ module sct_converge_core
       x_group_q <= x_group_d;
       x_lead_pc_q <= x_lead_pc_d;
       x_uniform_q <= x_uniform_d;
-      x_backward_q <= (x_back_d & x_group_d) != '0;
+      x_back_q <= x_back_d;
       x_count_q <= backward_q[branch_warp_i];
       x_wait_release_q <= (accept_part & ~accept_exited & ~(accept_arrive | x_group_d)) == '0;
       x_finish_q <= accept_exit_exited == launch_q[branch_warp_i];
