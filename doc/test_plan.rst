@@ -821,7 +821,7 @@ kernels aim at that case.
        the lock word, and the lock words and counters are also checked against their final
        values. The kernel fails unless REPLAY_ORDER is non-zero and the release store was
        replayed. Only the release store writes a line that is ever loaded, so REPLAY_ORDER counts
-       its refusals alone. The releaser is warp 2 (both spinners in partition 0 of the Small
+       its refusals and those of spinning loads refused behind its line hold. The releaser is warp 2 (both spinners in partition 0 of the Small
        build, one in each partition of the Large build) or warp 1 in the Large variant (both
        spinners in partition 0, the releaser alone in partition 1)
      - ``order_wait_lock``, ``order_wait_lock_slow`` (read latency 128, and 300 with a jitter
@@ -829,9 +829,9 @@ kernels aim at that case.
        latencies, Large)
    * - As above with every other warp spinning: seven spinners and the releaser in warp 7 on
        the Small build, fifteen spinners and the releaser in warp 15 on the Large build. The
-       kernel also fails unless one issue of the release store was replayed at least twice,
-       that is refused again after its wake (``sct_expect_replay`` with a run length, counted by
-       the harness from the replays of each issue)
+       kernel also fails unless the spinning load was replayed at least once. Its line is never
+       written before the release, so only the line hold of the refused release store can
+       refuse it: a spinner missed the line while the store held it
      - ``order_wait_lock_crowd``, ``order_wait_lock_crowd_slow`` (read latency 128, and 200
        with interleaved read beats, Small), ``order_wait_lock_crowd_large`` (read latency 128)
 

@@ -6,8 +6,8 @@
 #ifndef ORDER_WAIT_RELEASER
 #define ORDER_WAIT_RELEASER 2
 #endif
-#ifndef ORDER_WAIT_RUN
-#define ORDER_WAIT_RUN 0
+#ifndef ORDER_WAIT_SPIN_REFUSED
+#define ORDER_WAIT_SPIN_REFUSED 0
 #endif
 #define ORDER_WAIT_THREADS (32 * ORDER_WAIT_WARPS)
 #define ORDER_WAIT_ROUNDS 16
@@ -16,15 +16,16 @@
 // lock line again once a FENCE has invalidated it. The third warp works for a while and then
 // releases the lock with a store of zero, which meets the line with a miss in flight and is
 // refused for order. Its wake comes when a fill slot frees, and a spinner that misses the line
-// again before the replay gets it refused once more. Only the release store writes a line
-// that is ever loaded, so REPLAY_ORDER counts its refusals alone. One CTA per round, each with
+// again before the replay would refill the line, so the refused store holds the line and that
+// miss is refused behind it. Only the release store writes a line that is ever loaded, so
+// REPLAY_ORDER counts its refusals and those of the spinners' loads behind it. One CTA per round, each with
 // its own lock line. The round sets the releaser's work and a delay that every spinner but warp 0
 // adds to every pass, so the spinners drift against each other at a different rate in every
 // round. The releaser is warp 2 here (both spinners in partition 0 of the Small build, one in
 // each partition of the Large build) and warp 1 in the Large variant (both spinners in
 // partition 0, the releaser alone in partition 1). The crowd variants let every other warp
-// spin, which gets the woken store refused again, and ask for one release store replayed
-// ORDER_WAIT_RUN times.
+// spin, so that a spinner misses the line while the release store holds it, and ask for a
+// replay of the spinning load, which nothing but the hold can refuse.
   .section .text.kernel
   .globl kernel
 kernel:
@@ -58,6 +59,7 @@ kernel:
 1:
   li a3, 0
 2:
+spin:
   lw t1, 0(s0)
   fence
   addi a3, a3, 1
@@ -119,5 +121,8 @@ results:
   sct_expect_word count + 128 * round, ORDER_WAIT_THREADS
   .set round, round + 1
   .endr
-  sct_expect_replay release, 1, ORDER_WAIT_RUN
+  sct_expect_replay release, 1
+  .if ORDER_WAIT_SPIN_REFUSED
+  sct_expect_replay spin, 1
+  .endif
   sct_expect_apb 0x12C, 1
