@@ -933,6 +933,51 @@ not exist yet says so.
      - The copy table and the FMA figures were measured again on the final RTL.
      - ``copy``, ``copy_pipelined``, ``copy_large``, ``copy_pipelined_large`` with
        ``--axi-stats``, and ``fma_peak`` and ``fma_random`` on both builds.
+   * - DR-103
+     - The test plan and the last mutant row (M49, the line hold never set) name the top-level
+       tests ``order_wait_lock`` and ``order_wait_lock_large``, which are not in the test list.
+       ``run_top.py --only order_wait_lock`` selects nothing and exits with success ("0 passed,
+       0 failed"), so the unmutated check of ``make mutants`` passes without running it, and
+       M49 survives on every run, which fails ``make mutants``. The row was also written by
+       hand, where the table takes only lines drawn by its script.
+     - medium
+     - Write the kernel (two warps spinning on a lock line with a load and a FENCE on every
+       pass while a third warp releases it with a store, and the same with ``amoswap.w``) and
+       add both tests to the list, with the planted bug kept in the test plan only until then.
+       The runner should fail a name given to ``--only`` that the list does not hold.
+     - Not yet covered. The check is the two tests passing on the RTL and failing on the copy
+       of the planted bug, then ``run_mutants.py --only M49``.
+   * - DR-104
+     - The bound of a held store or atomic says that its replay is passed by at most
+       4 x (W - 1) replays of other warps. Warp 0 issues a store and three loads, the store is
+       refused for ``WAIT_ORDER`` and woken, and the loads, delayed in the collector, reach
+       the LSU after the wake and are refused behind it. Each of these refusals makes warp 0
+       the youngest again, so up to 16 x (W - 1) replays pass the store, as the general bound
+       above it says. The same text names only the write tracker after the wake, while a
+       woken atomic waits in the decide stage for a full atomic queue.
+     - low
+     - The notes give 16 x (W - 1) and name the atomic queue. The count of 41 fill slot frees
+       is unchanged, because no new refill of the line can open while the request waits.
+     - Not a change of the RTL. ``a_replay_passed`` of the scheduler checker already counts
+       the replays that pass a woken entry.
+   * - DR-105
+     - The interface specification states the hold and its bound per store or atomic, while
+       the L1D holds one line per line request. A store over lines A and B refused on A holds
+       A only until A's request is accepted, which is before the store is accepted, and a load
+       may open a refill of B while A is held, so B is then refused afresh and the store waits
+       for up to 41 frees of each line. An atomic whose lanes fall in several lines waits for
+       each line in turn in the same way.
+       The ordering table also says the store reaches the L2 before later load misses to its
+       line, but a later miss that merges into a refill open at the refusal returns the data
+       from before the store.
+     - low
+     - The interface specification states the hold, its end and the bound of 41 frees per
+       line request, and limits the table row to load misses refused behind the hold. Merged
+       misses are ordered before the store, because it has not been accepted. The RTL is
+       unchanged.
+     - Not yet covered. An L1D unit phase with a two-line store refused on its first line,
+       with a load to the second line while the first is held, would check the per-line
+       hold at the ports.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane
