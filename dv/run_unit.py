@@ -7,6 +7,7 @@ import sys
 
 sys.dont_write_bytecode = True
 import known_issues  # noqa: E402
+import seeded_build  # noqa: E402
 
 VERILATOR_FLAGS = [
     "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -23,8 +24,9 @@ def main():
     parser.add_argument("--jobs", default="2")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--coverage", action="store_true", help="count lines, branches and cover points")
-    parser.add_argument("--ungrouped", action="store_true",
-                        help="compile the generated files one by one, for a compiler cache")
+    parser.add_argument("--seed-build", help="build folder of this script on another tree whose testbench is copied "
+                        "and recompiled where the sources differ")
+    parser.add_argument("--seed-root", help="tree that the seed was built from")
     parser.add_argument("--strict", action="store_true",
                         help="ignore the known-issues list and report a build failure as 3")
     args = parser.parse_args()
@@ -44,15 +46,33 @@ def main():
     steps = []
     if generator.exists():
         steps.append([sys.executable, str(generator), str(vectors)])
-    steps.append(["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []),
-                  *(["--output-groups", "0"] if args.ungrouped else []), "-j", args.jobs,
-                  "-f", str(source / "tb.f"), "--top-module", f"tb_{args.unit}", "-Mdir", str(build / "obj"),
-                  "-o", "sim"])
+    # The generated files are compiled one by one, so that a build seeded from this one recompiles
+    # only the files that its change touched. A seeded build runs make itself.
+    flags = [*VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []), "--output-groups", "0"]
+    if args.seed_build:
+        flags = [flag for flag in flags if flag != "--binary"] + ["--main", "--exe"]
+    verilate = ["verilator", *flags, "-j", args.jobs, "-f", str(source / "tb.f"), "--top-module", f"tb_{args.unit}",
+                "-o", "sim"]
+    steps.append(verilate if args.seed_build else [*verilate, "-Mdir", str(build / "obj")])
     steps.append([str(build / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
                   f"+vectors={vectors}", f"+verilator+coverage+file+{coverage}"])
     with open(log, "w") as out:
         for step in steps:
-            result = subprocess.run(step, stdout=out, stderr=subprocess.STDOUT)
+            if step is verilate:
+                # Only what the change touched is compiled again, in a copy of the seed's build folder.
+                seed = pathlib.Path(args.seed_build).resolve() / args.unit / "obj"
+                if not seed.is_dir():
+                    out.write(f"no seed build in {seed}\n")
+                    built = False
+                    break
+                code = seeded_build.build(step, str((build / "obj").resolve()), str(seed),
+                                          str(pathlib.Path(args.seed_root).resolve()), str(pathlib.Path.cwd()),
+                                          ["-f", f"Vtb_{args.unit}.mk", "-j", args.jobs, "sim"],
+                                          str(build / "build.log"))
+                out.write((build / "build.log").read_text())
+                result = subprocess.CompletedProcess(step, code)
+            else:
+                result = subprocess.run(step, stdout=out, stderr=subprocess.STDOUT)
             if result.returncode != 0:
                 built = step[0] != "verilator"
                 break

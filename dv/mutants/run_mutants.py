@@ -15,6 +15,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.dont_write_bytecode = True
@@ -33,21 +34,30 @@ def equiv_jobs():
     sys.exit("mutants: EQUIV_JOBS not found in the Makefile")
 
 
-def run_test(tree, test, jobs, support):
-    """Exit code of the test on the mutated tree: 0 pass, 1 fail, 3 build error."""
+def run_test(tree, test, jobs, support, seed=None):
+    """Exit code of the test on the mutated tree: 0 pass, 1 fail, 3 build error.
+
+    The builds have the options of make test, so that with seed, a (top build folder, unit build
+    folder, tree) triple of an unmutated build, only what the mutation changed is compiled.
+    """
     kind, _, name = test.partition(":")
     if kind == "unit":
         command = [sys.executable, "dv/run_unit.py", "--unit", name, "--build", "build/unit",
-                   "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict", "--ungrouped"]
+                   "--known", "dv/known_issues.txt", "--jobs", jobs, "--strict", "--coverage"]
+        if seed:
+            command += ["--seed-build", str(seed[1]), "--seed-root", str(seed[2])]
     elif kind == "top":
         # The support objects come from the unmutated tree, because mutants change rtl/ only.
         command = [sys.executable, "dv/tests/run_top.py", "--build", "build/top", "--known", "/dev/null",
-                   "--only", name, "-j", jobs, "--support", str(support), "--stop-early"]
+                   "--only", name, "-j", jobs, "--support", str(support), "--stop-early", "--coverage"]
+        if seed:
+            command += ["--seed", str(seed[0]), "--seed-root", str(seed[2])]
     else:
         raise SystemExit(f"unknown test kind in '{test}'")
     result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
     output = result.stdout + result.stderr
-    if kind == "top" and "harness failed" in output:
+    # A fault of the runner is no kill.
+    if (kind == "top" and "harness failed" in output) or "Traceback (most recent call last)" in output:
         return 3, output
     return result.returncode, output
 
@@ -69,6 +79,26 @@ def locate(lines, number, old):
     return found[0], None
 
 
+def test_run_seed(test_build, tests):
+    """(top build, unit build, tree) of make test when it passed every test after the last source
+    change, otherwise None."""
+    newest = max(path.stat().st_mtime for folder in (ROOT / "rtl", ROOT / "dv") for path in folder.rglob("*")
+                 if path.is_file() and "__pycache__" not in path.parts)
+    top, unit = test_build / "top", test_build / "unit"
+    for test in tests:
+        kind, _, name = test.partition(":")
+        if kind == "top":
+            log, binary = top / "small" / name / "run.log", top / "obj_small" / "Vsct_tb"
+        else:
+            log, binary = unit / name / "run.log", unit / name / "obj" / "sim"
+        if not log.exists() or not binary.exists() or min(log.stat().st_mtime, binary.stat().st_mtime) < newest:
+            return None
+        text = log.read_text(errors="replace")
+        if "TEST PASSED" not in (text if kind == "unit" else text.splitlines()):
+            return None
+    return top, unit, ROOT
+
+
 def copy_tree(tree):
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
@@ -80,7 +110,7 @@ def copy_tree(tree):
             shutil.copy2(source, tree / item)
 
 
-def run_mutant(row, build, jobs, support):
+def run_mutant(row, build, jobs, support, seed):
     """(verdict, message), where verdict is killed, survived or error."""
     tree = build / row["id"]
     copy_tree(tree)
@@ -93,14 +123,19 @@ def run_mutant(row, build, jobs, support):
         return "error", f"{row['file']}:{row['line']}: {problem}"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    moved = f" (drawn line {row['line']} is now line {index + 1})" if index + 1 != int(row["line"]) else ""
+    suffix = f" (drawn line {row['line']} is now line {index + 1})" if index + 1 != int(row["line"]) else ""
 
-    code, output = run_test(tree, row["test"], jobs, support)
+    start = time.monotonic()
+    code, output = run_test(tree, row["test"], jobs, support, seed)
+    suffix += f" in {time.monotonic() - start:.0f} s"
+    # The harness build is large, and only the verdict and the logs are kept.
+    for obj in (tree / "build" / "top").glob("obj_*"):
+        shutil.rmtree(obj, ignore_errors=True)
     if code == 3:
-        return "error", f"build error, which is not a kill{moved}"
+        return "error", f"build error, which is not a kill{suffix}"
     if code != 0:
-        return "killed", f"killed by {row['test']}{moved}"
-    return "survived", f"survived {row['test']}{moved}\n{output[-2000:]}"
+        return "killed", f"killed by {row['test']}{suffix}"
+    return "survived", f"survived {row['test']}{suffix}\n{output[-2000:]}"
 
 
 def main():
@@ -111,6 +146,8 @@ def main():
     parser.add_argument("--parallel", type=int, default=2)
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--test-build", type=pathlib.Path,
+                        help="build folder of make test, whose builds and verdicts are used when they are current")
     args = parser.parse_args()
     listed = known_issues.mutants(args.known)
 
@@ -122,37 +159,49 @@ def main():
     build = pathlib.Path(args.build).resolve()
     support = build / "support"
     # Each copy is built in its own folder, so the cache takes paths below the mutant folder as equal.
-    os.environ.update(CCACHE_DIR=str(build / "ccache"), CCACHE_BASEDIR=str(build), CCACHE_NOHASHDIR="1",
-                      CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    for name, value in (("CCACHE_DIR", str(build / "ccache")), ("CCACHE_BASEDIR", str(build)),
+                        ("CCACHE_NOHASHDIR", "1"),
+                        ("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")):
+        os.environ.setdefault(name, value)
     if shutil.which("ccache"):
         os.environ["OBJCACHE"] = "ccache"
 
-    # UNMUTATED TREE
-    # Every test of the table must pass on an unmutated copy, or its failure on a mutant would
-    # prove nothing. These builds also fill the compiler cache.
-    base = build / "unmutated"
-    copy_tree(base)
+    # UNMUTATED BUILD
+    # Every test of the table must pass on the unmutated RTL, or its failure on a mutant would
+    # prove nothing. When make test has passed these tests on the current sources, its verdicts
+    # stand and its builds seed the mutant builds. Otherwise an unmutated copy is built and run.
     tests = sorted({row["test"] for row in rows})
-    top_tests = [test[4:] for test in tests if test.startswith("top:")]
-    checks = [test for test in tests if test.startswith("unit:")]
-    if top_tests:
-        run_top.build_support(str(support), int(args.jobs))
-        checks.append("top:" + ",".join(top_tests))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = list(pool.map(lambda test: run_test(base, test, args.jobs, support), checks))
-    for test, (code, output) in zip(checks, results):
-        print(f"unmutated {test}: {'PASS' if code == 0 else 'FAIL'}", flush=True)
-        if code != 0:
-            print(output[-3000:])
-    if any(code != 0 for code, _ in results):
-        print("mutants: the unmutated tree fails tests of the table, so no mutant is run")
-        return 1
+    seed = test_run_seed(args.test_build.resolve(), tests) if args.test_build else None
+    if seed:
+        support = seed[0] / "support"
+        print(f"unmutated: {len(tests)} tests of the table passed in the test run on the current sources",
+              flush=True)
+    else:
+        base = build / "unmutated"
+        copy_tree(base)
+        top_tests = [test[4:] for test in tests if test.startswith("top:")]
+        checks = [test for test in tests if test.startswith("unit:")]
+        if top_tests:
+            run_top.build_support(str(support), int(args.jobs))
+            checks.append("top:" + ",".join(top_tests))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+            results = list(pool.map(lambda test: run_test(base, test, args.jobs, support), checks))
+        for test, (code, output) in zip(checks, results):
+            print(f"unmutated {test}: {'PASS' if code == 0 else 'FAIL'}", flush=True)
+            if code != 0:
+                print(output[-3000:])
+        if any(code != 0 for code, _ in results):
+            print("mutants: the unmutated tree fails tests of the table, so no mutant is run")
+            return 1
+        seed = (base / "build" / "top", base / "build" / "unit", base)
 
+    # Top-level mutants rebuild the larger harness, so they start first.
+    rows.sort(key=lambda row: not row["test"].startswith("top:"))
     proved = equiv_jobs()
     contradicted = 0
     counts = dict.fromkeys(("killed", "equivalent", "waived", "listed", "survived", "error"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        results = pool.map(lambda row: run_mutant(row, build, args.jobs, support), rows)
+        results = pool.map(lambda row: run_mutant(row, build, args.jobs, support, seed), rows)
         for row, (verdict, message) in zip(rows, results):
             name, note = row["id"], row["note"]
             claims_equivalence = note.startswith("equivalent:")

@@ -14,6 +14,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, DV)
 import kernels  # noqa: E402
 import known_issues  # noqa: E402
+import seeded_build  # noqa: E402
 
 OFF_CORE = ("model:", "spike:", "selftest:")
 BUILD_FREE = ("model:fp", "spike:", "selftest:")
@@ -93,7 +94,7 @@ def build_tools(out, support):
 MODEL_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
-def build_harness(out, build, jobs, support, filelist=None, coverage=False, verilator="verilator"):
+def build_harness(out, build, jobs, support, filelist=None, coverage=False, verilator="verilator", seed=None):
     # Sources are named relative to the tree, so the generated code is the same in every copy.
     obj = os.path.join(out, f"obj_{build}")
     os.makedirs(obj, exist_ok=True)
@@ -121,10 +122,46 @@ def build_harness(out, build, jobs, support, filelist=None, coverage=False, veri
     if os.path.exists(binary):
         os.remove(binary)
     print(f"building the {build} harness", flush=True)
-    if run(cmd, log, cwd=ROOT) != 0:
+    if seed:
+        # Only what the change touched is compiled again, in a copy of the seed's build folder.
+        base, base_root = seed
+        verilate = [arg for arg in cmd[:cmd.index("-Mdir")] if arg != "--build"] + ["-o", "Vsct_tb"]
+        make = ["-f", "Vsct_core.mk", "-j", str(jobs), *MODEL_OPT, "Vsct_tb"]
+        code = seeded_build.build(verilate, obj, os.path.join(base, f"obj_{build}"), base_root, ROOT, make, log)
+    else:
+        code = run(cmd, log, cwd=ROOT)
+    if code != 0:
         print(f"build of the {build} harness failed, see {log}")
         return None
     return binary
+
+
+# RUN TIMES
+# Seconds per build and test from an earlier run, written by --write-times. A test without a
+# time on its build takes its time on the other build, and a new test is taken as longer than
+# any, so that it never ends the step alone.
+TIMES = os.path.join(DV, "tests", "run_times.txt")
+UNTIMED = float("inf")
+
+
+def read_times(path):
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 3:
+                    times[(fields[0], fields[1])] = float(fields[2])
+    return times
+
+
+def write_times(path, results):
+    times = read_times(path)
+    times.update({(build, name): seconds for build, name, _ok, _detail, seconds in results})
+    with open(path, "w") as handle:
+        handle.write("# Run seconds per build and test, written by dv/tests/run_top.py --write-times\n")
+        for (build, name), seconds in sorted(times.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{build:<6} {name:<40} {seconds:8.1f}\n")
 
 
 def read_list(path):
@@ -216,8 +253,13 @@ def main():
     parser.add_argument("--filelist", help="file list used instead of rtl/sct_<build>.f")
     parser.add_argument("--coverage", action="store_true", help="build with line, branch and cover-point coverage")
     parser.add_argument("--support", help="support objects already built by build_support")
+    parser.add_argument("--seed", help="build folder of this script on another tree whose harness is copied and "
+                        "recompiled where the sources differ")
+    parser.add_argument("--seed-root", help="tree that the seed was built from")
     parser.add_argument("--stop-early", action="store_true", help="end a harness run at its first error")
     parser.add_argument("--verilator", default="verilator", help="command that takes Verilator's options")
+    parser.add_argument("--times", default=TIMES, help="run times that order the tests, longest first")
+    parser.add_argument("--write-times", help="file to update with the run times of this run")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
@@ -234,42 +276,97 @@ def main():
     if any(t["kernel"].startswith(OFF_CORE) for t in tests):
         build_tools(tools, support)
 
-    passed = failed = expected = unexpected = 0
+    # PLAN
+    # Spike, self-test and floating-point checks do not read the build, so they run once.
+    plan = []
     done_off_core = set()
     for build in args.builds.split(","):
         selected = [t for t in tests if not any(o.startswith("@") for o in t["options"]) or f"@{build}" in t["options"]]
-        # Spike, self-test and floating-point checks do not read the build, so they run once.
         selected = [t for t in selected if not (t["kernel"].startswith(BUILD_FREE) and t["name"] in done_off_core)]
         done_off_core |= {t["name"] for t in selected if t["kernel"].startswith(BUILD_FREE)}
-        needs_core = any(not t["kernel"].startswith(OFF_CORE) for t in selected)
+        plan += [(build, t) for t in selected]
+    times = read_times(args.times)
+    by_name = {name: seconds for (_build, name), seconds in sorted(times.items())}
+    plan.sort(key=lambda item: -times.get((item[0], item[1]["name"]), by_name.get(item[1]["name"], UNTIMED)))
+
+    # HARNESS BUILDS
+    # Both builds compile at once, and every test starts as soon as its harness is ready, so the
+    # longest runs of one build overlap the compile of the other.
+    harnesses = {}
+    ready = threading.Condition()
+
+    def make_harness(build):
         existing = os.path.join(out, f"obj_{build}", "Vsct_tb")
-        if args.reuse and os.path.exists(existing):
-            harness = existing
-        elif needs_core:
-            harness = build_harness(out, build, args.jobs, support, args.filelist, args.coverage, args.verilator)
+        harness = None
+        try:
+            if args.reuse and os.path.exists(existing):
+                harness = existing
+            elif any(b == build and not t["kernel"].startswith(OFF_CORE) for b, t in plan):
+                seed = (os.path.abspath(args.seed), os.path.abspath(args.seed_root)) if args.seed else None
+                harness = build_harness(out, build, args.jobs, support, args.filelist, args.coverage, args.verilator,
+                                        seed)
+        finally:
+            with ready:
+                harnesses[build] = harness
+                ready.notify_all()
+
+    builders = [threading.Thread(target=make_harness, args=(build,)) for build in args.builds.split(",")]
+    for thread in builders:
+        thread.start()
+
+    # RUNS
+    # The longest runs of the last timing go first, so that the end of the step is not one long
+    # test on one core. A test that needs a harness waits for its build only.
+    pending = list(plan)
+    results = []
+
+    def next_test():
+        with ready:
+            while pending:
+                for index, (build, test) in enumerate(pending):
+                    if build in harnesses or test["kernel"].startswith(OFF_CORE):
+                        return pending.pop(index)
+                ready.wait()
+        return None
+
+    passed = failed = expected = unexpected = 0
+
+    def report(build, name, ok, detail, seconds):
+        nonlocal passed, failed, expected, unexpected
+        label = f"{build}/{name} ({seconds:.0f} s)"
+        if name in known:
+            if ok:
+                unexpected += 1
+                print(f"XPASS {label}: passes but is listed as a known issue ({known[name]})", flush=True)
+            else:
+                expected += 1
+                print(f"XFAIL {label}: {known[name]} [{detail}]", flush=True)
+        elif ok:
+            passed += 1
+            print(f"PASS  {label} {detail}".rstrip(), flush=True)
         else:
-            harness = None
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(run_test, t, build, out, harness, tools, args.coverage, args.stop_early): t
-                       for t in selected}
-            for future in concurrent.futures.as_completed(futures):
-                test = futures[future]
-                name = test["name"]
-                ok, detail, seconds = future.result()
-                label = f"{build}/{name} ({seconds:.0f} s)"
-                if name in known:
-                    if ok:
-                        unexpected += 1
-                        print(f"XPASS {label}: passes but is listed as a known issue ({known[name]})", flush=True)
-                    else:
-                        expected += 1
-                        print(f"XFAIL {label}: {known[name]} [{detail}]", flush=True)
-                elif ok:
-                    passed += 1
-                    print(f"PASS  {label} {detail}".rstrip(), flush=True)
-                else:
-                    failed += 1
-                    print(f"FAIL  {label}: {detail}", flush=True)
+            failed += 1
+            print(f"FAIL  {label}: {detail}", flush=True)
+
+    def worker():
+        while (item := next_test()) is not None:
+            build, test = item
+            try:
+                ok, detail, seconds = run_test(test, build, out, harnesses.get(build), tools, args.coverage,
+                                               args.stop_early)
+            except Exception as error:  # a runner fault fails its test, never drops it
+                ok, detail, seconds = False, f"runner error: {error!r}", 0.0
+            with ready:
+                results.append((build, test["name"], ok, detail, seconds))
+                report(build, test["name"], ok, detail, seconds)
+
+    workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers + builders:
+        thread.join()
+    if args.write_times:
+        write_times(args.write_times, results)
     print(f"{expected} known issues failed as expected, {unexpected} passed unexpectedly")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
