@@ -32,14 +32,26 @@ include tools/flow.mk
 
 all: ci
 
-# Each step is timed, so that the log of a run gives its wall and CPU time step by step.
-CI_STEPS := lint test elab formal coverage equiv mutants
+# The steps of a group run at once and the groups run in order, because make coverage and make
+# mutants take the builds and verdicts of make test. Each step's output is shown when it ends,
+# with its wall and CPU time.
+CI_GROUPS := lint,elab,formal,equiv,test coverage,mutants
 
 ci:
-	@for step in $(CI_STEPS); do \
-	  bash -c 'TIMEFORMAT="ci step $$0: %R s wall, %U s user, %S s system"; time $$1 --no-print-directory $$0' \
-	    $$step "$(MAKE)" || exit 1; \
-	done
+	@mkdir -p $(BUILD)/ci
+	@start=$$(date +%s); \
+	for group in $(CI_GROUPS); do \
+	  pids=""; \
+	  for step in $$(echo $$group | tr , ' '); do \
+	    bash -c 'TIMEFORMAT="ci step $$0: %R s wall, %U s user, %S s system"; \
+	      { time $$1 --no-print-directory $$0 > $$2/$$0.log 2>&1; } 2> $$2/$$0.time; \
+	      code=$$?; cat $$2/$$0.log $$2/$$0.time; exit $$code' $$step "$(MAKE)" $(BUILD)/ci & \
+	    pids="$$pids $$!"; \
+	  done; \
+	  status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	  test $$status = 0 || { echo "ci: a step of $$group failed"; exit 1; }; \
+	done; \
+	echo "ci: $$(( $$(date +%s) - start )) s wall from lint to mutants"
 
 # LINT
 lint: lint-verilator lint-slang
@@ -58,8 +70,10 @@ lint-slang:
 
 # TESTS
 # The tests run on coverage builds, so make coverage measures these same runs when the sources
-# have not changed since.
-test: unit top second-sim
+# have not changed since, and make mutants starts from these builds. The unit testbenches and the
+# second simulator fill the cores while the top-level harnesses compile.
+test:
+	@$(MAKE) --no-print-directory -j$(JOBS) top $(addprefix unit-,$(UNIT_TESTS)) second-sim
 
 unit:
 	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix unit-,$(UNIT_TESTS))
@@ -67,17 +81,21 @@ unit:
 unit-%:
 	@$(PYTHON) dv/run_unit.py --unit $* --build $(BUILD)/unit --known $(KNOWN_ISSUES) --jobs 1 --coverage
 
+# The run times of each run land in $(BUILD)/top/run_times.txt, the form of dv/tests/run_times.txt,
+# which orders the tests.
 top:
-	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS) --coverage
+	@$(PYTHON) dv/tests/run_top.py --build $(BUILD)/top --builds small,large --known $(KNOWN_ISSUES) --jobs $(JOBS) \
+	  --coverage --write-times $(BUILD)/top/run_times.txt
 
 # COVERAGE
 coverage:
 	@$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov --test-build $(BUILD) --known $(KNOWN_ISSUES) --jobs $(JOBS)
 
 # MUTANTS
-# One mutant per job, each built on a single core.
+# One mutant per job, each built on a single core from the builds of make test.
 mutants:
-	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --known $(KNOWN_ISSUES) --jobs 1 --parallel $(JOBS)
+	@$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --known $(KNOWN_ISSUES) \
+	  --jobs 1 --parallel $(JOBS) --test-build $(BUILD)
 
 # FORMAL
 # Each entry is <folder>:<task>; the bounded latency task of sct_converge runs outside CI.
@@ -103,15 +121,16 @@ formal-run:
 	  grep -q "DONE (PASS" $$work.log || { tail -20 $$work.log; exit 1; }; \
 	done
 
-# MUTANT EQUIVALENCE (outside CI)
-# Each entry is <mutant>:<eqy file>; only a finished proof passes.
+# MUTANT EQUIVALENCE
+# Each entry is <mutant>:<eqy file>; only a finished proof passes. The proofs run at once.
 EQUIV_JOBS := M24:formal/equiv/sfu.eqy M38:formal/equiv/fma_half.eqy M46:formal/equiv/mma.eqy
 
 equiv:
-	@for job in $(EQUIV_JOBS); do \
+	@pids=""; for job in $(EQUIV_JOBS); do \
 	  $(PYTHON) formal/equiv/run_equiv.py --mutant $${job%%:*} --config $${job#*:} \
-	    --build $(abspath $(BUILD))/equiv --jobs 2 || exit 1; \
-	done
+	    --build $(abspath $(BUILD))/equiv --jobs 2 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
 # PROTOCOL MODELS (outside CI)
 # Besides the defaults in the files, each model runs with two MSHRs or an abort. The message
