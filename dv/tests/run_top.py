@@ -267,6 +267,9 @@ def main():
     tests = read_list(args.list)
     if args.only:
         wanted = set(args.only.split(","))
+        unknown = sorted(wanted - {t["name"] for t in tests})
+        if unknown:
+            sys.exit(f"not in {args.list}: {', '.join(unknown)}")
         tests = [t for t in tests if t["name"] in wanted]
     known = known_issues.tests(args.known) if os.path.exists(args.known) else {}
     support = os.path.abspath(args.support) if args.support else os.path.join(out, "support")
