@@ -973,12 +973,13 @@ allocate on writes. A store or atomic removes its line from the L1D.
 - An LR or AMO with aq set behaves as if a FENCE followed it: the warp's later loads see the L2
   as it was when the response of the instruction's last lane arrived.
 - A store or atomic is not held back without limit by load misses of other warps to its line.
-  When the L1D refuses it because a refill of the line is in progress (counted in
-  REPLAY_ORDER), it holds the line: load misses of other warps to the line that would start a
-  new refill are refused until the store or atomic is accepted. It is therefore accepted after
-  at most 41 fill slot frees of its own line (the refills in progress at its first refusal, 40
-  fill slots and one queued miss at most), and a load miss refused behind it reads the line
-  after it.
+  When the L1D refuses a line request of it because a refill of the line is in progress
+  (counted in REPLAY_ORDER), the request holds the line: load misses of other warps to the line
+  that would start a new refill are refused until that request is accepted. Each line request
+  is therefore accepted after at most 41 fill slot frees of its line (the refills in progress at
+  its first refusal, 40 fill slots and one queued miss at most), and a load miss refused behind
+  it reads the line after it. A store or atomic over several lines holds them one at a time, in
+  the order of its requests.
 - LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
   succeeds only if the same thread's reservation on that address is still valid. The L2 must
   clear a thread's reservation on any store or atomic by another thread to the reserved word.
@@ -1005,8 +1006,10 @@ Wherever two operations meet, the outcome is as follows:
        acknowledged before the load was issued
    * - A store or atomic refused for a refill of its line, and later load misses of other warps
        to that line
-     - The store or atomic reaches the L2 first; a load miss that would start a new refill is
-       refused until it is accepted, and its refill then waits for that access's response
+     - A load miss that would start a new refill is refused until the line request is
+       accepted, and its refill then waits for that access's response. A load miss that merges
+       into a refill already open at the refusal returns the data from before the store or
+       atomic
    * - A launch and an APB instruction-cache invalidation
      - The launch waits until the invalidation has finished
    * - Two stores of one thread to one word

@@ -784,9 +784,13 @@ slot when it reaches an MSHR. The wait is then bounded as follows:
   or the slot it takes, is busy. The queued miss takes its MSHR within 16 allocations, and every
   slot frees within T_R of its MSHR's allocation plus its answers.
 - The free of the last of them wakes the request, and its replay, passed by at most
-  4 x (W - 1) replays of other warps, is accepted or refused for the write tracker (bounded as
-  above). A store or atomic therefore waits for at most 41 fill slot frees of its own line,
-  the 40 slots and the one its queued miss takes.
+  16 x (W - 1) replays of other warps (younger instructions of its own warp can be refused
+  behind it after the wake), is accepted, or is refused for the write tracker or waits in the
+  decide stage for a full atomic queue (both bounded as above). A line request of a store or
+  atomic therefore waits for at most 41 fill slot frees of its line, the 40 slots and the one
+  its queued miss takes. The hold is per line request: a store over two lines holds the first
+  only until that request is accepted, and its second line may then be refused afresh, so the
+  store waits for at most 41 frees of each of its lines.
 - A load refused behind a held line is woken by every slot free and by the end of the hold, and
   then waits like any other miss.
 
