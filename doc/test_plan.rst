@@ -431,8 +431,9 @@ waiting for a credit has been passed over by 32 issues, and the holder then take
 by the starvation priority. The Large variants have 15 spinners in the holder's partition, and
 there the holder did starve.
 
-The second planted bug removes the line hold of a store or atomic refused for order. The same
-fault is the last row of the mutant table, which runs it against ``order_wait_lock``.
+The second planted bug removes the line hold of a store or atomic refused for order. It is not
+a row of the mutant table, whose rows are drawn by its script, and was run once on a copy of
+the tree against the seven lock kernels.
 
 .. list-table::
    :header-rows: 1
@@ -443,9 +444,12 @@ fault is the last row of the mutant table, which runs it against ``order_wait_lo
    * - The L1D never sets a line hold (``order_hold_q`` stays clear on a refusal for order), so
        a load that misses a lock line after a FENCE can refuse the releasing store again on
        every pass
-     - ``order_wait_lock``, Small, and ``order_wait_lock_large``, Large
-     - Not run yet. The copy fails the L1D unit testbench (see Fill-slot counterexamples at the
-       L1D ports)
+     - The seven ``order_wait_lock`` rows, Small and Large
+     - ``order_wait_lock_crowd`` and ``order_wait_lock_crowd_slow`` fail on the Small build, on
+       ``a_order_hold_no_miss`` of the line-hold checker (a load miss took a new MSHR for a held
+       line). The two-spinner rows pass, as they do on the design, because there the release
+       store's replay comes before the next miss of the line. The copy also fails the L1D unit
+       testbench (see Fill-slot counterexamples at the L1D ports)
 
 Aborts and wake-ups
 -------------------
@@ -835,24 +839,19 @@ kernels aim at that case.
      - ``order_wait_lock_crowd``, ``order_wait_lock_crowd_slow`` (read latency 128, and 200
        with interleaved read beats, Small), ``order_wait_lock_crowd_large`` (read latency 128)
 
-On the present RTL all seven pass, so none shows the unbounded wait. With two spinners the
-release store is refused for order in 11 to 14 of the 16 CTAs (REPLAY_ORDER reads 12 and 14 on
-the Small build, 11 and 13 on the Large build), and in each of them the retire trace shows
-exactly one replay, which is accepted. The replay issues 6 or 7 cycles after the last beat of the
-lock line's refill, and the next read of the line leaves on AR at least 15 cycles after a last
-beat (74 at read latency 300), so the second refusal is not reached. With the crowd of spinners
-it is. One release store is refused twice in ``order_wait_lock_crowd`` and
-``order_wait_lock_crowd_slow`` (REPLAY_ORDER 12 each, in 11 CTAs) and one three times in
-``order_wait_lock_crowd_large`` (REPLAY_ORDER 11, in 9 CTAs). In the first of these the store is
-refused while the lock line is read, is replayed 7 cycles after the last beat and is refused
-again, because a spinner has already missed the line anew (its AR leaves 9 cycles after that
-last beat), and its next replay, 7 cycles after the next last beat, is accepted. The runs take
-42,508 to 71,235 cycles against limits of 200,000 (two spinners) and 300,000 (crowd).
+With the line hold all seven pass. With two spinners the release store is refused for order in
+11 to 14 of the 16 CTAs (REPLAY_ORDER reads 12 and 14 on the Small build, 11 and 13 on the
+Large build), and each refusal is followed by one replay, which is accepted: the replay issues
+6 or 7 cycles after the last beat of the lock line's refill, and the next read of the line
+leaves on AR at least 15 cycles after a last beat. With the crowd of spinners a spinner misses
+the line while the release store holds it, and that load is refused and replayed once in each
+run (REPLAY_ORDER 12 with 11 release replays on the Small build, 10 with 9 on the Large build).
+Before the hold, the same crowd runs refused one release store twice (three times on the Large
+build), because a spinner had missed the line anew between the slot free and the replay. The
+runs take 42,508 to 70,304 cycles against limits of 200,000 (two spinners) and 300,000 (crowd).
 
 A scratch copy with the lock words initialized to zero, so that the spinners leave at once,
-fails on the Small build with REPLAY_ORDER at 0 and no replay of the release store. The
-two-spinner kernel built with a run length of 2 fails on the Small build at read latency 128,
-where the most replays of one issue is 1.
+fails on the Small build with REPLAY_ORDER at 0 and no replay of the release store.
 
 Fill-slot counterexamples at the L1D ports
 ------------------------------------------
