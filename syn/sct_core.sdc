@@ -9,7 +9,10 @@ set output_max [expr {0.20 * $clock_period}]
 set output_min 0
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+# Hold launches and captures on the same clock edge, so period jitter does not count against it,
+# and after clock tree synthesis the skew is that of the built tree. Hold gets the smaller margin.
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
 # The port delays count from the clock edge at the registers that launch the inputs and capture
 # the outputs, which sit on the same clock tree as ours. With an ideal clock that edge is the
