@@ -445,7 +445,8 @@ the tree against the seven lock kernels.
        a load that misses a lock line after a FENCE can refuse the releasing store again on
        every pass
      - The seven ``order_wait_lock`` rows, Small and Large
-     - ``order_wait_lock_crowd`` and ``order_wait_lock_crowd_slow`` fail on the Small build, on
+     - ``order_wait_lock_crowd`` and ``order_wait_lock_crowd_slow`` (Small) and
+       ``order_wait_lock_crowd_large`` (Large) fail on
        ``a_order_hold_no_miss`` of the line-hold checker (a load miss took a new MSHR for a held
        line). The two-spinner rows pass, as they do on the design, because there the release
        store's replay comes before the next miss of the line. The copy also fails the L1D unit
