@@ -156,12 +156,14 @@ module sct_l1d_fill
   logic                        wait_push;
   logic                        fe_start;
   logic                        fe_fast;
+  logic                        fe_go;  // the engine is free for a slot this cycle
+  logic      [     SLOT_W:0]   wait_count_go;
+  logic      [     SLOT_W:0]   wait_count_stay;
   logic      [      BEATS-1:0] fe_read;
   logic      [      BEATS-1:0] fe_forward;
   logic      [      BEATS-1:0] fe_need_next;
   logic      [PRT_ENTRIES-1:0] ans_match;
-  logic                        ans_seen;
-  logic      [PRT_ENTRIES-1:0] ans_below;  // a lower entry also matches
+  logic                        ans_several;  // more than one entry matches
   prt_idx_t                    ans_idx;
   logic                        ans_fire;
   logic                        fe_answered;
@@ -179,9 +181,16 @@ module sct_l1d_fill
 
   // A line whose last beat is in the R register is taken at once when no slot waits, with that
   // beat forwarded and the other banks read in the same cycle.
-  assign fe_fast = beat_last && !fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
+  assign fe_go = (fe_state_q == FE_IDLE) || fe_done;
+  assign fe_fast = beat_last && !fe_any_full && fe_go;
   assign fe_start = fe_any_full && ((fe_state_q == FE_IDLE) || fe_done);
   assign wait_push = beat_last && !fe_fast;
+
+  // The count is formed for both values of fe_go, which settles late in the cycle, so that
+  // fe_go only selects. With no slot waiting, a go takes the line in the R register at once.
+  assign wait_count_go = fe_any_full ?
+      wait_count_q + (SLOT_W + 1)'(beat_last) - (SLOT_W + 1)'(1) : '0;
+  assign wait_count_stay = wait_count_q + (SLOT_W + 1)'(beat_last);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -195,7 +204,7 @@ module sct_l1d_fill
       if (fe_start) begin
         wait_head_q <= (wait_head_q == slot_idx_t'(SLOTS - 1)) ? '0 : wait_head_q + slot_idx_t'(1);
       end
-      wait_count_q <= wait_count_q + (SLOT_W + 1)'(wait_push) - (SLOT_W + 1)'(fe_start);
+      wait_count_q <= fe_go ? wait_count_go : wait_count_stay;
     end
   end
 
@@ -243,6 +252,29 @@ module sct_l1d_fill
     end
   end
 
+  // More than one bit set, by a balanced tree of pairs that carry "any" and "several". A prefix
+  // OR over the entries was built as a ripple chain on the path into the next slot choice.
+  localparam int unsigned TREE_LEVELS = $clog2(PRT_ENTRIES);
+  localparam int unsigned TREE_W = 1 << TREE_LEVELS;
+
+  function automatic logic several(input logic [PRT_ENTRIES-1:0] bits);
+    logic [TREE_W-1:0] any_set;
+    logic [TREE_W-1:0] several_set;
+    logic              pair_both;
+    any_set = TREE_W'(bits);
+    several_set = '0;
+    for (int level = 1; level <= TREE_LEVELS; level++) begin
+      for (int i = 0; i < TREE_W / 2; i++) begin
+        if (i < (TREE_W >> level)) begin
+          pair_both = any_set[2*i] && any_set[2*i+1];
+          several_set[i] = several_set[2*i] || several_set[2*i+1] || pair_both;
+          any_set[i] = any_set[2*i] || any_set[2*i+1];
+        end
+      end
+    end
+    return several_set[0];
+  endfunction
+
   always_comb begin
     for (int e = 0; e < PRT_ENTRIES; e++) begin
       ans_match[e] = prt_valid_q[e] && prt_linked_q[e] && (prt_slot_q[e] == fe_slot_q);
@@ -251,11 +283,7 @@ module sct_l1d_fill
     for (int e = PRT_ENTRIES - 1; e >= 0; e--) begin
       if (ans_match[e]) ans_idx = prt_idx_t'(e);
     end
-    ans_seen = 1'b0;
-    for (int e = 0; e < PRT_ENTRIES; e++) begin
-      ans_below[e] = ans_seen;
-      ans_seen = ans_seen || ans_match[e];
-    end
+    ans_several = several(ans_match);
   end
 
   // Slot indices never pass SLOTS - 1, but the table is not a power of two deep, so the reads
@@ -274,7 +302,7 @@ module sct_l1d_fill
   // The last answer is told apart by a second match rather than by the answered index, which
   // keeps the picked entry off the path into the next slot choice.
   assign fe_answered = (fe_state_q == FE_ANSWER) && (!(|ans_match) ||
-      (ans_ready_i && !(|(ans_match & ans_below))));
+      (ans_ready_i && !ans_several));
   assign fe_merge = (fe_slot_q < slot_idx_t'(SLOTS)) ? slot_merge[fe_slot_q] : 1'b0;
   assign fe_done = fe_answered && !(miss_i && fe_merge);
   assign freed_o = fe_done;
