@@ -45,8 +45,11 @@ Corner cases of the requirements
    * - Case
      - Test
    * - 32 threads of one warp contend for one global lock word, each entering once
-     - ``spinlock``, ``spinlock_jump``, ``spinlock_inner``, ``spinlock_below``,
-       ``spinlock_warps``
+     - ``spinlock`` at the default yield limit; ``spinlock_jump``, ``spinlock_inner`` and
+       ``spinlock_below`` at a limit of 8; ``spinlock_warps``. Every spin-lock kernel and
+       ``dr01`` states the least number of yields at the limit that its hand-overs need (one per
+       holder with spinners left, two below the retry loop), and the harness fails the run when
+       the reference model, in step with the core, counts fewer
    * - A CTA barrier reached from different divergent paths while some threads exit early
      - ``bar_diverge``
    * - Three sources in one bank while a writeback targets that bank

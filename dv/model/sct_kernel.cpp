@@ -153,6 +153,7 @@ bool load_kernel(const std::string& path, KernelImage& image, std::string& error
         break;
       case CFG_EXPECT_REPLAY: image.expect_replays.push_back(r); break;
       case CFG_EXPECT_APB: image.expect_apb.push_back(r); break;
+      case CFG_EXPECT_YIELDS: image.expect_yields.push_back(r); break;
       case CFG_SPIKE: image.spike_eligible = true; break;
       case CFG_FILL:
         for (uint32_t k = 0; k < r.arg[1] / 4; k++) image.memory.write32(r.arg[0] + 4 * k, fill_word(r.arg[2], k));

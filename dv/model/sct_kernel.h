@@ -31,6 +31,7 @@ enum CfgType : uint32_t {
   CFG_EXPECT_APB = 18,
   CFG_PERF_SMEM = 19,
   CFG_PERF_MMA = 20,
+  CFG_EXPECT_YIELDS = 21,
 };
 
 struct CfgRecord {
@@ -57,6 +58,7 @@ struct KernelImage {
   std::vector<CfgRecord> perf;
   std::vector<CfgRecord> expect_replays;
   std::vector<CfgRecord> expect_apb;
+  std::vector<CfgRecord> expect_yields;
   bool spike_eligible = false;
   uint32_t entry = 0;
 };

@@ -351,6 +351,7 @@ void Model::resolve_control(Warp& w, const Insn& insn, uint32_t pc, uint32_t gro
           }
           state.yield_count = 0;
           state.group_mask = 0;
+          if (&state == &conv) limit_yields++;
           select(state);
         } else if (uniform) {
           state.group_pc = next[__builtin_ctz(group)];

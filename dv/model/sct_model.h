@@ -222,6 +222,7 @@ class Model {
   std::vector<Cta> ctas;
   Memory& mem;
   ModelConfig config;
+  uint64_t limit_yields = 0;  // groups yielded at the yield limit, alternatives not counted
   std::vector<std::string> warnings;
 
  private:

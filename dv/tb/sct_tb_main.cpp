@@ -1002,6 +1002,12 @@ void Testbench::final_checks() {
       report_.fail(cycle_, "no issue of pc " + hex(r.arg[0]) + " was replayed " + std::to_string(r.arg[2]) +
                                " times, the most was " + std::to_string(run));
   }
+  for (const CfgRecord& r : image_.expect_yields) {
+    uint64_t seen = opt_.ports_only ? 0 : model_->limit_yields;
+    std::printf("yields at the limit: %llu, the kernel expects at least %u\n", static_cast<unsigned long long>(seen), r.arg[0]);
+    if (seen < r.arg[0])
+      report_.fail(cycle_, std::to_string(seen) + " yields at the limit, the kernel expects at least " + std::to_string(r.arg[0]));
+  }
   for (const CfgRecord& r : image_.expect_words) {
     uint32_t got = l2_.read32(r.arg[0]);
     if (got != r.arg[1]) report_.fail(cycle_, "word " + hex(r.arg[0]) + " is " + hex(got) + ", the kernel expects " + hex(r.arg[1]));

@@ -53,7 +53,11 @@ lock:
 results:
   .space 2048
 
+  // A yield limit of 8 shortens the lock hand-overs, and every holder but the last of each warp
+  // waits for its spinners to yield.
   sct_racy lock, lock + 4
+  sct_apb_write 0x004, 0x00080001
   sct_launch kernel, 0, 128, 32
   sct_expect_done 0, 0
   sct_expect_word lock + 128, 128
+  sct_expect_yields 4*31

@@ -8,6 +8,9 @@
 #ifndef SPIN_THREADS
 #define SPIN_THREADS 32
 #endif
+#ifndef SPIN_CRITICAL_LOOP
+#define SPIN_CRITICAL_LOOP 100
+#endif
 
   .section .text.kernel
   .globl kernel
@@ -18,10 +21,10 @@ kernel:
   li t1, 1
 
 #if SPIN_VARIANT == 3
-  // critical section placed below the retry loop, with a 100-iteration loop inside
+  // critical section placed below the retry loop, with a loop inside longer than the yield limit
   j retry
 critical:
-  li a2, 100
+  li a2, SPIN_CRITICAL_LOOP
 2:
   addi a4, a4, 3
   addi a2, a2, -1
@@ -88,7 +91,18 @@ lanes:
 entered:
   .space 4 * SPIN_THREADS
 
+#ifdef SPIN_YIELD_LIMIT
+  sct_apb_write 0x004, (SPIN_YIELD_LIMIT<<16)|1
+#endif
   sct_launch kernel, 0, SPIN_THREADS, 32
   sct_expect_done 0, 0
   sct_expect_word counter, SPIN_THREADS
   sct_expect_word lanes, 0xFFFFFFFF
+
+  // Every holder but the last waits for the spinners at the lower PC to yield. Below the retry
+  // loop the holder also yields inside its own loop, and the spinners yield again to let it back.
+#if SPIN_VARIANT == 3
+  sct_expect_yields 2*(SPIN_THREADS-1)
+#else
+  sct_expect_yields SPIN_THREADS-1
+#endif
