@@ -14,6 +14,10 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Building these testbenches at -Os costs more than their runs gain from it, so they are compiled
+# at -O0. The others keep the default -Os of the generated makefile.
+QUICK_BUILD_UNITS = {"decode", "sched"}
+QUICK_BUILD_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 
 def main():
@@ -48,7 +52,9 @@ def main():
         steps.append([sys.executable, str(generator), str(vectors)])
     # The generated files are compiled one by one, so that a build seeded from this one recompiles
     # only the files that its change touched. A seeded build runs make itself.
-    flags = [*VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []), "--output-groups", "0"]
+    make_opt = QUICK_BUILD_OPT if args.unit in QUICK_BUILD_UNITS else []
+    flags = [*VERILATOR_FLAGS, *(COVERAGE_FLAGS if args.coverage else []), "--output-groups", "0",
+             *[f for flag in make_opt for f in ("-MAKEFLAGS", flag)]]
     if args.seed_build:
         flags = [flag for flag in flags if flag != "--binary"] + ["--main", "--exe"]
     verilate = ["verilator", *flags, "-j", args.jobs, "-f", str(source / "tb.f"), "--top-module", f"tb_{args.unit}",
@@ -67,7 +73,7 @@ def main():
                     break
                 code = seeded_build.build(step, str((build / "obj").resolve()), str(seed),
                                           str(pathlib.Path(args.seed_root).resolve()), str(pathlib.Path.cwd()),
-                                          ["-f", f"Vtb_{args.unit}.mk", "-j", args.jobs, "sim"],
+                                          ["-f", f"Vtb_{args.unit}.mk", "-j", args.jobs, *make_opt, "sim"],
                                           str(build / "build.log"))
                 out.write((build / "build.log").read_text())
                 result = subprocess.CompletedProcess(step, code)
