@@ -16,7 +16,7 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # Building these testbenches at -Os costs more than their runs gain from it, so they are compiled
 # at -O0. The others keep the default -Os of the generated makefile.
-QUICK_BUILD_UNITS = {"decode", "sched"}
+QUICK_BUILD_UNITS = {"decode", "l1d", "sched"}
 QUICK_BUILD_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 
