@@ -31,6 +31,7 @@ common/sct_reset_sync.sv
 common/sct_ram_sp.sv
 ecc/sct_ecc_enc.sv
 ecc/sct_ecc_dec.sv
+dispatch/sct_dispatch_fit_sel.sv
 dispatch/sct_dispatch_fit.sv
 dispatch/sct_dispatch_alloc.sv
 dispatch/sct_dispatch.sv

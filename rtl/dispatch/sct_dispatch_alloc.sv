@@ -138,7 +138,6 @@ module sct_dispatch_alloc
   // ATTEMPT STATE
   launch_t desc_q;
   warp_cnt_t desc_warps_q;
-  logic [GRAN_CNT_W-1:0] desc_grans_q;
   logic [SMEM_CNT_W-1:0] desc_smem_q;
   logic [PART_W-1:0] start_part_q;
   cta_slot_t new_cta_q;
@@ -158,13 +157,27 @@ module sct_dispatch_alloc
   logic [SMEM_IDX_W-1:0] smem_first;
   logic [SMEM_GRANULES-1:0] smem_take;
 
+  localparam int unsigned SMEM_LEVELS = $clog2(SMEM_GRANULES + 1);
+
+  logic [  SMEM_LEVELS-1:0] smem_level;
+  logic [SMEM_GRANULES-1:0] smem_shift;
+
+  sct_dispatch_fit_sel #(
+      .MAX_LEN(SMEM_GRANULES)
+  ) u_smem_sel (
+      .len_i  (desc_smem_q),
+      .level_o(smem_level),
+      .shift_o(smem_shift)
+  );
+
   sct_dispatch_fit #(
       .N      (SMEM_GRANULES),
       .MAX_LEN(SMEM_GRANULES)
   ) u_smem_fit (
-      .free_i(smem_free_i),
-      .len_i (desc_smem_q),
-      .ok_o  (smem_ok)
+      .free_i (smem_free_i),
+      .level_i(smem_level),
+      .shift_i(smem_shift),
+      .ok_o   (smem_ok)
   );
 
   always_comb begin
@@ -188,18 +201,36 @@ module sct_dispatch_alloc
   granule_t place_base[NUM_PARTITIONS];
   logic [REG_GRANULES-1:0] place_first[NUM_PARTITIONS];  // place_base decoded
   logic [REG_GRANULES-1:0] place_grans[NUM_PARTITIONS];
-  logic [7:0] gran_span;  // desc_grans_q as a thermometer
+  // The length of the warp's granule run, decoded at the start of the attempt, so that the
+  // decode stays off the path from the free map back into it.
+  localparam int unsigned GRAN_MAX = 8;
+  localparam int unsigned GRAN_LEVELS = $clog2(GRAN_MAX + 1);
+
+  logic [GRAN_LEVELS-1:0] gran_level;
+  logic [   GRAN_MAX-1:0] gran_shift;
+  logic [GRAN_LEVELS-1:0] gran_level_q;
+  logic [   GRAN_MAX-1:0] gran_shift_q;
+  logic [   GRAN_MAX-1:0] gran_span_q;  // the length as a thermometer
+
+  sct_dispatch_fit_sel #(
+      .MAX_LEN(GRAN_MAX)
+  ) u_gran_sel (
+      .len_i  (need_grans),
+      .level_o(gran_level),
+      .shift_o(gran_shift)
+  );
 
   assign step_part = (NUM_PARTITIONS > 1) ? PART_W'(start_part_q ^ step_q[0]) : '0;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_place
     sct_dispatch_fit #(
         .N      (REG_GRANULES),
-        .MAX_LEN(8)
+        .MAX_LEN(GRAN_MAX)
     ) u_gran_fit (
-        .free_i(work_gran_free_q[p]),
-        .len_i (desc_grans_q),
-        .ok_o  (gran_ok[p])
+        .free_i (work_gran_free_q[p]),
+        .level_i(gran_level_q),
+        .shift_i(gran_shift_q),
+        .ok_o   (gran_ok[p])
     );
 
     always_comb begin
@@ -228,15 +259,11 @@ module sct_dispatch_alloc
       end
       for (int g = 0; g < REG_GRANULES; g++) begin
         place_grans[p][g] = 1'b0;
-        for (int k = 0; k <= g && k < 8; k++) begin
-          if (gran_span[k] && place_first[p][g-k]) place_grans[p][g] = 1'b1;
+        for (int k = 0; k <= g && k < GRAN_MAX; k++) begin
+          if (gran_span_q[k] && place_first[p][g-k]) place_grans[p][g] = 1'b1;
         end
       end
     end
-  end
-
-  always_comb begin
-    for (int k = 0; k < 8; k++) gran_span[k] = k < int'(desc_grans_q);
   end
 
   // Select the step's partition by compare, so that the Small build never indexes past its one
@@ -324,7 +351,9 @@ module sct_dispatch_alloc
     if (start) begin
       desc_q <= launch_i;
       desc_warps_q <= need_warps;
-      desc_grans_q <= need_grans;
+      gran_level_q <= gran_level;
+      gran_shift_q <= gran_shift;
+      for (int k = 0; k < GRAN_MAX; k++) gran_span_q[k] <= k < int'(need_grans);
       desc_smem_q <= need_smem;
       start_part_q <= start_part;
       new_cta_q <= cta_pick;

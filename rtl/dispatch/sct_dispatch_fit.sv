@@ -2,12 +2,12 @@
 module sct_dispatch_fit #(
     parameter  int unsigned N       = 64,
     parameter  int unsigned MAX_LEN = 8,
-    localparam int unsigned LEN_W   = $clog2(MAX_LEN + 1),
     localparam int unsigned LEVELS  = $clog2(MAX_LEN + 1)
 ) (
-    input  logic [    N-1:0] free_i,
-    input  logic [LEN_W-1:0] len_i,   // 1 to MAX_LEN
-    output logic [    N-1:0] ok_o
+    input  logic [      N-1:0] free_i,
+    input  logic [ LEVELS-1:0] level_i,  // one-hot: largest power of two not above len
+    input  logic [MAX_LEN-1:0] shift_i,  // one-hot: len less that power
+    output logic [      N-1:0] ok_o
 );
 
   // Runs of 2^k free entries, then two such runs overlapping to cover len.
@@ -19,20 +19,18 @@ module sct_dispatch_fit #(
     assign run[k] = run[k-1] & (run[k-1] >> (1 << (k - 1)));
   end
 
-  logic [LEN_W-1:0] span;  // largest power of two not above len
+  // One-hot selects keep the decode of len off the path from the free map.
   logic [N-1:0] base;
 
   always_comb begin
-    span = '0;
-    base = run[0];
+    base = '0;
     for (int k = 0; k < LEVELS; k++) begin
-      if (len_i[k]) begin
-        span = LEN_W'(1 << k);
-        base = run[k];
-      end
+      if (level_i[k]) base = base | run[k];
+    end
+    ok_o = '0;
+    for (int s = 0; s < MAX_LEN; s++) begin
+      if (shift_i[s]) ok_o = ok_o | (base & (base >> s));
     end
   end
-
-  assign ok_o = base & (base >> (len_i - span));
 
 endmodule
