@@ -600,6 +600,11 @@ Order check
   at the check stage only if the number is the oldest unaccepted one after the acceptances of
   that cycle. Otherwise the instruction moves to the request stage and is refused there with
   ``WAIT_BEHIND``. Shared memory and the fence queue take their instructions as before.
+- A shared instruction that is its warp's oldest but finds shared memory unable to take it
+  (see LSU resources) moves to the request stage in the same way and is refused there with
+  ``WAIT_BANK``. A fresh global atomic, LR or SC that gets no atomic slot at the address stage
+  goes on without one and is refused at the request stage with ``WAIT_SLOT``. Neither waits in
+  the address or check stage.
 - The check stage and the stages before it do not look at the order, because a refusal of an
   older instruction is known only in the request stage.
 - A refusal ends the instruction in the LSU: the check stage drops its remaining lines, so every
@@ -613,15 +618,18 @@ Order check
   failed lanes, so its replay carries lanes that passed the checks. A shared, fence or
   lane-less instruction, and a store with misaligned lanes, is refused behind before anything
   of it is recorded, so its refusal carries every lane of its mask and the replay goes through
-  the checks again. The addresses are the same, because the write-after-read check keeps rs1.
+  the checks again. A refusal for ``WAIT_BANK`` or ``WAIT_SLOT`` is made the same way, and the
+  replay of an atomic refused for ``WAIT_SLOT`` asks for a slot again. The addresses are the
+  same, because the write-after-read check keeps rs1.
 
 Refusal, replay and wake-up
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``refuse_valid`` carries the warp, the lanes still to do, the reason and ``refuse_seq``, the
-  instruction's number. Only the oldest unaccepted instruction of a warp can be refused for an
-  L1D resource (``WAIT_MSHR``, ``WAIT_WTRACK``, ``WAIT_ORDER``, ``WAIT_PORT``). Every other
-  refusal is ``WAIT_BEHIND``.
+  instruction's number. Only the oldest unaccepted instruction of a warp can be refused for a
+  resource: of the L1D (``WAIT_MSHR``, ``WAIT_WTRACK``, ``WAIT_ORDER``, ``WAIT_PORT``) or of the
+  LSU (``WAIT_BANK``, ``WAIT_SLOT``). Every other refusal is ``WAIT_BEHIND``. ``REPLAY_PORT``
+  counts the refusals for ``WAIT_PORT`` and ``WAIT_SLOT`` together.
 - The replay queue has four entries per warp, one for each number modulo 4, so a warp's entries
   are held in sequence order. An entry keeps the lanes still to do and the reason, and replays
   with the micro-op and PC recorded at issue. It never overflows, because only the four
@@ -690,8 +698,15 @@ refused again for it. An allocation is a free MSHR together with a free fill slo
 - A tracker hold, like an MSHR hold, ends with the decision on the first request of the replay.
   A store of two lines holds an entry for its first line only, and its second line is treated
   as a fresh one.
-- ``WAIT_ORDER`` and ``WAIT_PORT`` hold no entry. Their waiters are woken by count as above.
-  A store or atomic refused for order holds its line instead (see LSU and L1D).
+- The atomic queue entries of ``WAIT_PORT`` are held in the same way, one per woken warp, with
+  ``req_port_held`` and ``port_held_count``. ``wake_count[WAIT_PORT]`` counts the queue entries
+  freed. An atomic lane that matches a port hold takes an entry if one is free. Any other takes
+  one only if the free entries exceed ``port_held_count`` and ``wake_count[WAIT_PORT]``
+  together, and is refused with ``WAIT_PORT`` otherwise. The hold ends with the decision on
+  the first lane of the replay, so it covers one lane, and a later lane of the same replay can
+  be refused again.
+- ``WAIT_ORDER`` holds no entry. Its waiters are woken by count as above. A store or atomic
+  refused for order holds its line instead (see LSU and L1D).
 - A woken replay gives its wake back when its entry is dropped, or when its request is decided
   without taking an entry of the resource it was woken for (refused for another reason, or for
   ``WAIT_MSHR`` a hit or a merge). The LSU adds such wakes to the next cycle's count of that
@@ -713,6 +728,36 @@ refused again for it. An allocation is a free MSHR together with a free fill slo
   sum by one. A hold that ends by a drop or a launch in the cycle its request is decided is
   counted once, as a drop. The checkers assert in every cycle that each of these registered
   counts equals the count taken from the holds, the MSHR and fill slot states and the queue.
+
+LSU resources
+~~~~~~~~~~~~~
+
+Two resources of the LSU refuse like those of the L1D, so that no instruction waits in the
+address or check stage for something that the instructions behind it would have to free:
+
+- ``WAIT_BANK``: shared memory takes a hand-over only while its waiting register is empty
+  (``free_o``). That is one unit.
+- ``WAIT_SLOT``: the four atomic slots. A global atomic, LR or SC takes a slot at the address
+  stage for its first pass and keeps it through every refusal until its last lane is written
+  back or it is dropped, because the slot gathers the old values of its accepted lanes. A warp
+  has at most one such instruction unaccepted, because an atomic issues only while its warp has
+  no other memory instruction before acceptance.
+
+Without the refusal, four atomics refused for ``WAIT_ORDER`` hold the four slots, a fifth one
+waits in the address stage for a slot, and their replays wait behind it. The slots are not
+sized to the warps instead, because each is a 32-lane result register.
+
+The LSU frees and hands out these units itself, without the L1D's counts:
+
+- Each cycle the oldest waiters on a resource are woken, as many as its free units beyond
+  those held. A refusal decided in the cycle takes part as the youngest waiter.
+- A woken waiter holds one unit from the cycle after its wake until its replay takes the local
+  step (the hand-over, or the slot at the address stage) or is refused again, or until its
+  entry is dropped or its warp launched. Because the count is taken from the free units in
+  every cycle, a hold that ends without taking its unit needs no wake given back.
+- A fresh shared instruction is handed over, and a fresh atomic takes a slot, only if the free
+  units exceed the held ones and those woken in the cycle, or if it is the held instruction
+  itself. A woken replay is therefore never refused again for its own resource.
 
 Bound on the wait
 ~~~~~~~~~~~~~~~~~
@@ -785,10 +830,9 @@ slot when it reaches an MSHR. The wait is then bounded as follows:
   slot frees within T_R of its MSHR's allocation plus its answers.
 - The free of the last of them wakes the request, and its replay, passed by at most
   16 x (W - 1) replays of other warps (younger instructions of its own warp can be refused
-  behind it after the wake), is accepted, or is refused for the write tracker or waits in the
-  decide stage for a full atomic queue (both bounded as above). A line request of a store or
-  atomic therefore waits for at most 41 fill slot frees of its line, the 40 slots and the one
-  its queued miss takes. The hold is per line request: a store over two lines holds the first
+  behind it after the wake), is accepted, or is refused for the write tracker or the atomic
+  queue (both bounded as above). A line request of a store or atomic therefore waits for at
+  most 41 fill slot frees of its line, the 40 slots and the one its queued miss takes. The hold is per line request: a store over two lines holds the first
   only until that request is accepted, and its second line may then be refused afresh, so the
   store waits for at most 41 frees of each of its lines.
 - A load refused behind a held line is woken by every slot free and by the end of the hold, and
@@ -911,9 +955,13 @@ LSU and L1D (``sct_dmem_if``)
 - A store or atomic to a line with a queued miss or a busy fill slot, installed or not, is
   refused with ``WAIT_ORDER``. Ordering refusals are woken with a count equal to the number of
   warps whenever a fill slot frees. MSHR refusals are woken per allocation that becomes
-  possible (see Held resources). Bank and port refusals are never raised: the LSU stalls
-  instead while its load table, line tags, atomic slots, fence queue or shared memory are busy,
-  and every one of these drains.
+  possible, and port refusals per atomic queue entry freed (see Held resources). An atomic lane
+  that finds the atomic queue full is refused with ``WAIT_PORT``.
+- The L1D holds ``req_ready`` low only for a load hit that meets an install or a load output
+  queue without room, for a store line whose write buffer is full, and in the first cycle after
+  reset. The LSU's check stage waits only for a line tag of a load, for room in the fence queue
+  and, for a store with misaligned lanes, for its warp's write responses. Each of these is
+  freed by requests already accepted, never by an instruction behind the one that waits.
 - A store or atomic request refused with ``WAIT_ORDER`` holds its line from that refusal until a
   store or atomic request of its warp is accepted, or until its instruction is dropped. While a
   line is held, a load miss to it that does not merge into the line's MSHR or fill slot is

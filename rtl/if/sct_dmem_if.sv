@@ -30,6 +30,8 @@ interface sct_dmem_if;
   logic       [   HELD_W-1:0]  held_count;  // allocations held for woken replays
   logic                        req_wt_held;  // the store may take the tracker entry held for it
   logic       [   HELD_W-1:0]  wt_held_count;  // tracker entries held for woken stores
+  logic                        req_port_held;  // the atomic lane may take the queue entry held for it
+  logic       [   HELD_W-1:0]  port_held_count;  // atomic queue entries held for woken atomics
   logic       [NUM_WARPS-1:0]  order_drop;  // the warp's line hold ends: drop or launch
 
   // LOAD DATA
@@ -67,7 +69,8 @@ interface sct_dmem_if;
   modport lsu(
       output req_valid, req_kind, req_warp, req_line, req_lanes, req_tag, req_last, req_gen,
              req_pc, req_wdata, req_wstrb, req_amo, req_word, req_lane, req_adata, req_held,
-             held_count, req_wt_held, wt_held_count, order_drop, ld_ready, st_ready, fence_valid,
+             held_count, req_wt_held, wt_held_count, req_port_held, port_held_count, order_drop,
+             ld_ready, st_ready, fence_valid,
       input req_ready, req_refuse, req_res, req_alloc, ld_valid, ld_tag, ld_data, ld_err, st_valid,
              st_warp, st_lanes, st_err, st_last, st_gen, st_pc, at_valid, at_tag, at_lane, at_data,
              at_err, fence_ready, fence_done, wake_count
@@ -75,7 +78,8 @@ interface sct_dmem_if;
   modport l1d(
       input req_valid, req_kind, req_warp, req_line, req_lanes, req_tag, req_last, req_gen,
              req_pc, req_wdata, req_wstrb, req_amo, req_word, req_lane, req_adata, req_held,
-             held_count, req_wt_held, wt_held_count, order_drop, ld_ready, st_ready, fence_valid,
+             held_count, req_wt_held, wt_held_count, req_port_held, port_held_count, order_drop,
+             ld_ready, st_ready, fence_valid,
       output req_ready, req_refuse, req_res, req_alloc, ld_valid, ld_tag, ld_data, ld_err, st_valid,
              st_warp, st_lanes, st_err, st_last, st_gen, st_pc, at_valid, at_tag, at_lane, at_data,
              at_err, fence_ready, fence_done, wake_count

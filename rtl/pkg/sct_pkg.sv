@@ -346,10 +346,11 @@ package sct_pkg;
     WAIT_WTRACK = 3'd1,  // write tracker
     WAIT_ORDER  = 3'd2,  // same-line ordering hold
     WAIT_BANK   = 3'd3,  // shared-memory bank
-    WAIT_PORT   = 3'd4,  // atomic port or LSU input
-    WAIT_BEHIND = 3'd5   // an older memory instruction of the warp is not accepted
+    WAIT_PORT   = 3'd4,  // atomic queue of the L1D
+    WAIT_BEHIND = 3'd5,  // an older memory instruction of the warp is not accepted
+    WAIT_SLOT   = 3'd6   // atomic slot of the LSU
   } wait_res_e;
-  localparam int unsigned NUM_WAIT_RES = 6;
+  localparam int unsigned NUM_WAIT_RES = 7;
 
   // MEMORY SEQUENCE
   localparam int unsigned MEM_SLOTS = 4;  // memory instructions per warp before acceptance

@@ -194,7 +194,7 @@ module sct_regs
     event_strobe[CNT_REPLAY_WTRACK] = perf_mem.replay[WAIT_WTRACK];
     event_strobe[CNT_REPLAY_ORDER] = perf_mem.replay[WAIT_ORDER];
     event_strobe[CNT_REPLAY_BANK] = perf_mem.replay[WAIT_BANK];
-    event_strobe[CNT_REPLAY_PORT] = perf_mem.replay[WAIT_PORT];
+    event_strobe[CNT_REPLAY_PORT] = perf_mem.replay[WAIT_PORT] || perf_mem.replay[WAIT_SLOT];
     event_strobe[CNT_REPLAY_BEHIND] = perf_mem.replay[WAIT_BEHIND];
     event_strobe[CNT_MSHR_FULL] = perf_mem.mshr_full;
     event_strobe[CNT_MISS_QUEUED] = perf_mem.miss_queued;
