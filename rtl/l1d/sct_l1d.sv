@@ -88,7 +88,8 @@ module sct_l1d
   logic                       wt_room;
   logic                       wt_freed;
   logic                       aq_alloc;
-  logic                       aq_full;
+  logic [$clog2(ATOMQ_ENTRIES):0] aq_free;
+  logic                       aq_ok;
   logic                       aq_freed;
   logic                       aq_sent;
 
@@ -105,6 +106,13 @@ module sct_l1d
   assign wt_reserved = (HELD_W + 1)'(dmem.wt_held_count) +
       (HELD_W + 1)'(dmem.wake_count[WAIT_WTRACK]);
   assign wt_ok = dmem.req_wt_held ? (wt_free != '0) : (32'(wt_free) > 32'(wt_reserved));
+
+  // Atomic queue entries are kept for woken atomic lanes the same way.
+  logic [HELD_W:0] port_reserved;
+
+  assign port_reserved = (HELD_W + 1)'(dmem.port_held_count) +
+      (HELD_W + 1)'(dmem.wake_count[WAIT_PORT]);
+  assign aq_ok = dmem.req_port_held ? (aq_free != '0) : (32'(aq_free) > 32'(port_reserved));
 
   sct_l1d_miss u_miss (
       .clk_i              (clk_i),
@@ -189,7 +197,7 @@ module sct_l1d
       .alloc_warp_i (dmem.req_warp),
       .alloc_lane_i (dmem.req_lane),
       .alloc_tag_i  (dmem.req_tag),
-      .full_o       (aq_full),
+      .free_o       (aq_free),
       .lookup_line_i(hold_line),
       .lookup_hit_o (at_hit),
       .alloc_count_o(at_alloc_count),
@@ -384,11 +392,13 @@ module sct_l1d
       end else if (is_store) begin
         dmem.req_ready = wt_room;
         wt_alloc       = wt_room;
+      end else if (aq_ok) begin
+        dmem.req_ready = 1'b1;
+        aq_alloc       = 1'b1;
       end else begin
-        // A full atomic queue holds the request rather than refusing it, so a waiting
-        // atomic keeps its place ahead of later ones and cannot be starved by them.
-        dmem.req_ready = !aq_full;
-        aq_alloc       = !aq_full;
+        dmem.req_ready  = 1'b1;
+        dmem.req_refuse = 1'b1;
+        dmem.req_res    = WAIT_PORT;
       end
     end
   end
@@ -501,6 +511,7 @@ module sct_l1d
       dmem.wake_count[WAIT_ORDER]  <= (slot_freed || order_released) ? WAKE_W'(NUM_WARPS) : '0;
       dmem.wake_count[WAIT_BANK]   <= '0;
       dmem.wake_count[WAIT_PORT]   <= WAKE_W'(aq_freed);
+      dmem.wake_count[WAIT_SLOT]   <= '0;
     end
   end
 

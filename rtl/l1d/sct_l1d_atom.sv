@@ -11,15 +11,15 @@ module sct_l1d_atom
     input logic active_i,
 
     // ALLOCATION
-    input  logic             alloc_i,
-    input  line_addr_t       alloc_line_i,
-    input  logic       [4:0] alloc_word_i,
-    input  amo_op_e          alloc_op_i,
-    input  word_t            alloc_data_i,
-    input  warp_id_t         alloc_warp_i,
-    input  logic       [4:0] alloc_lane_i,
-    input  dmem_tag_t        alloc_tag_i,
-    output logic             full_o,
+    input  logic                           alloc_i,
+    input  line_addr_t                     alloc_line_i,
+    input  logic       [              4:0] alloc_word_i,
+    input  amo_op_e                        alloc_op_i,
+    input  word_t                          alloc_data_i,
+    input  warp_id_t                       alloc_warp_i,
+    input  logic       [              4:0] alloc_lane_i,
+    input  dmem_tag_t                      alloc_tag_i,
+    output logic       [$clog2(ENTRIES):0] free_o,        // free queue entries
 
     // LINE LOOKUP
     input  line_addr_t       lookup_line_i,
@@ -63,7 +63,7 @@ module sct_l1d_atom
   logic                     req_fire;
   logic                     rsp_fire;
 
-  assign full_o = (count_q == (IDX_W + 1)'(ENTRIES));
+  assign free_o = (IDX_W + 1)'(ENTRIES) - count_q;
 
   always_comb begin
     lookup_hit_o = 1'b0;
@@ -85,6 +85,7 @@ module sct_l1d_atom
   assign req_fire = atom.req_valid && atom.req_ready;
   assign rsp_fire = atom.rsp_valid && atom.rsp_ready && (count_q != unsent_q);
   assign sent_o = req_fire;
+  assign freed_o = rsp_fire;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -127,13 +128,8 @@ module sct_l1d_atom
 
   // RESPONSE TO THE LSU
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      at_valid_o <= 1'b0;
-      freed_o    <= 1'b0;
-    end else begin
-      at_valid_o <= rsp_fire;
-      freed_o    <= rsp_fire;
-    end
+    if (!rst_ni) at_valid_o <= 1'b0;
+    else at_valid_o <= rsp_fire;
   end
 
   always_ff @(posedge clk_i) begin

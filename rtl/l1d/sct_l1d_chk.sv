@@ -8,7 +8,8 @@ module sct_l1d_chk
     parameter int unsigned SLOTS = NUM_MSHR + 8,
     parameter int unsigned WAYS = 4,
     parameter int unsigned SETS = L1D_BYTES / LINE_BYTES / WAYS,
-    parameter int unsigned WTRACK_ENTRIES = 48
+    parameter int unsigned WTRACK_ENTRIES = 48,
+    parameter int unsigned ATOMQ_ENTRIES = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -106,8 +107,13 @@ module sct_l1d_chk
     input logic                    req_wt_held,
     input logic       [HELD_W-1:0] wt_held_count,
     input logic       [WAKE_W-1:0] wt_wake_count,
-    input logic aq_alloc,
-    input logic aq_full,
+    input logic                    aq_alloc,
+    input int unsigned             aq_free,          // the free entry count the decision reads
+    input logic                    aq_freed,
+    input logic                    port_refuse,      // a request refused for the atomic queue
+    input logic                    req_port_held,
+    input logic       [HELD_W-1:0] port_held_count,
+    input logic       [WAKE_W-1:0] port_wake_count,
 
     // FENCE
     input logic fence_start,
@@ -286,8 +292,54 @@ module sct_l1d_chk
   assert property (wt_refuse |-> (req_wt_held ? (wt_spare == 0) :
       (wt_spare <= 32'(wt_held_count) + 32'(wt_wake_count))))
   else $error("a store was refused for the tracker with %0d entries free", wt_spare);
+
+  // Busy atomic queue entries, counted apart from the queue
+  int unsigned aq_busy_q;
+  int unsigned aq_spare;
+  int unsigned port_reserved;  // entries held for woken atomics or just freed
+  logic        aq_freed_q;
+  logic        out_of_reset_q;
+  logic        atomic_req;
+  logic        atomic_take;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aq_busy_q      <= 0;
+      aq_freed_q     <= 1'b0;
+      out_of_reset_q <= 1'b0;
+    end else begin
+      aq_busy_q      <= aq_busy_q + 32'(aq_alloc) - 32'(aq_freed);
+      aq_freed_q     <= aq_freed;
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assign aq_spare = ATOMQ_ENTRIES - aq_busy_q;
+  assign port_reserved = 32'(port_held_count) + 32'(port_wake_count);
+  assign atomic_req = req_valid && (req_kind == DMEM_ATOMIC);
+  assign atomic_take = atomic_req && req_ready && !req_refuse;
+
   a_aq_room :
-  assert property (aq_alloc |-> !aq_full);
+  assert property (aq_alloc |-> aq_spare != 0);
+  a_aq_count :
+  assert property (aq_free == aq_spare)
+  else $error("free queue count %0d with %0d entries free", aq_free, aq_spare);
+  a_aq_wake_count :
+  assert property (32'(port_wake_count) == 32'(aq_freed_q))
+  else $error("port wake count %0d after %0d entries freed", port_wake_count, aq_freed_q);
+  a_aq_fresh_room :
+  assert property (port_refuse |-> (req_port_held ? (aq_spare == 0) :
+      (aq_spare <= port_reserved)))
+  else $error("an atomic lane was refused for the queue with %0d entries free", aq_spare);
+  a_aq_refuse_atomic :
+  assert property (port_refuse |-> atomic_req);
+  // A lane without a hold leaves the held and just freed entries to the woken atomics.
+  a_aq_hold_for_its_replay :
+  assert property (atomic_take && !req_port_held |-> aq_spare > port_reserved)
+  else $error("a fresh atomic lane took a queue entry held for a woken replay");
+  // Atomic lanes are refused, never held off, so the LSU does not stall behind a full queue.
+  a_atomic_not_held :
+  assert property (out_of_reset_q && atomic_req |-> req_ready);
 
   // REFILLS BEHIND STALE MSHRS
   // An MSHR lacks data from its allocation to its last R beat. No read of a line may leave
@@ -448,6 +500,10 @@ module sct_l1d_chk
   cover property (mshr_merge);
   c_wtrack_full :
   cover property (wt_full);
+  c_port_refuse :
+  cover property (port_refuse);
+  c_port_held_take :
+  cover property (atomic_take && req_port_held && (aq_spare <= port_reserved));
   c_load_slverr :
   cover property (r_data_beat && (r_resp == AXI_RESP_SLVERR));
   c_load_decerr :
@@ -487,7 +543,8 @@ module sct_l1d_chk
 endmodule
 
 bind sct_l1d sct_l1d_chk #(
-    .WTRACK_ENTRIES(WTRACK_ENTRIES)
+    .WTRACK_ENTRIES(WTRACK_ENTRIES),
+    .ATOMQ_ENTRIES (ATOMQ_ENTRIES)
 ) u_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -575,7 +632,13 @@ bind sct_l1d sct_l1d_chk #(
     .wt_held_count (dmem.wt_held_count),
     .wt_wake_count (dmem.wake_count[WAIT_WTRACK]),
     .aq_alloc      (aq_alloc),
-    .aq_full       (aq_full),
+    .aq_free       (32'(aq_free)),
+    .aq_freed      (aq_freed),
+    .port_refuse   (dmem.req_valid && dmem.req_ready && dmem.req_refuse &&
+        (dmem.req_res == WAIT_PORT)),
+    .req_port_held (dmem.req_port_held),
+    .port_held_count(dmem.port_held_count),
+    .port_wake_count(dmem.wake_count[WAIT_PORT]),
     .fence_start   (fence_start),
     .fence_stale   (fence_stale),
     .fence_done    (dmem.fence_done)
