@@ -12,6 +12,7 @@ module tb_l1d;
   localparam int unsigned RESET_CYCLE = 15000;
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned TAGS = 64;
+  localparam int unsigned ATOMQ_ENTRIES = 16;
   localparam int unsigned ID_SLOTS = 64;
   localparam int unsigned STREAM_LAT = 40;
   localparam int unsigned STREAM_FIRST = 48;  // clear of the lines that inject errors
@@ -25,6 +26,9 @@ module tb_l1d;
   localparam int unsigned RACE_STORE_LINE = 250;
   localparam int unsigned RACE_LOAD_LINE = 251;
   localparam int unsigned RACE_BUSY_LINE = 252;  // keeps the fill engine on its held answers
+  localparam int unsigned SLOW_ATOMIC_LINE = 200;  // eight lines of atomics against a slow port
+  localparam int unsigned SLOW_LOAD_LINE = 180;  // twenty lines of loads between them
+  localparam int unsigned SLOW_ATOMICS = 240;
   localparam logic [1:0] SLOT_FULL = 2'd2;  // slot state with every beat in, before the engine
 
   // CLOCK AND RESET
@@ -43,7 +47,9 @@ module tb_l1d;
   sct_atom_if atom ();
   sct_perf_mem_if perf ();
 
-  sct_l1d u_dut (
+  sct_l1d #(
+      .ATOMQ_ENTRIES(ATOMQ_ENTRIES)
+  ) u_dut (
       .clk_i (clk),
       .rst_ni(rst_n),
       .dmem  (dmem),
@@ -224,6 +230,7 @@ module tb_l1d;
     logic [4:0]            lane;
     word_t                 adata;
     bit                    held;  // a replay woken by a freed allocation
+    bit                    port_held;  // an atomic lane woken by a freed queue entry
   } req_t;
 
   // Load misses refused for an allocation wait for the L1D's wake count, oldest first, and
@@ -234,6 +241,22 @@ module tb_l1d;
   int    given_back_q;
   int    held_refused;
   int    held_taken;
+
+  // Atomic lanes refused for the queue wait for the port wake count in the same way, and the
+  // testbench keeps its own count of busy queue entries to predict each decision.
+  req_t  port_wait_q[$];
+  int    port_held_tb;
+  int    port_given_back;
+  int    port_given_back_q;
+  int    aq_busy_tb;
+  int    aq_freed_tb;  // entries freed at the last edge, reported in this cycle
+  int    aq_freed_next;
+  int    aq_busy_max;
+  int    port_decisions;
+  int    port_held_taken;
+  int    port_reserved_refusals;  // fresh lanes refused with entries free but held
+  int    loads_past_full_queue;
+  bit    port_slow;
   req_t  retry_q[$];
   int    retry_time_q[$];
   bit    req_active;
@@ -355,6 +378,7 @@ module tb_l1d;
     dmem.req_lane  <= r.lane;
     dmem.req_adata <= r.adata;
     dmem.req_held  <= r.held;
+    dmem.req_port_held <= r.port_held;
   endtask
 
   function automatic int pick_line();
@@ -475,6 +499,13 @@ module tb_l1d;
     retry_time_q.delete();
     mshr_wait_q.delete();
     order_waiter_q.delete();
+    port_wait_q.delete();
+    port_held_tb = 0;
+    port_given_back = 0;
+    port_given_back_q = 0;
+    aq_busy_tb = 0;
+    aq_freed_tb = 0;
+    aq_freed_next = 0;
     held_tb = 0;
     given_back = 0;
     given_back_q = 0;
@@ -511,11 +542,20 @@ module tb_l1d;
       dmem.held_count  <= '0;
       dmem.req_wt_held <= 1'b0;
       dmem.wt_held_count <= '0;
+      dmem.req_port_held <= 1'b0;
+      dmem.port_held_count <= '0;
       dmem.order_drop  <= '0;
       held_tb = 0;
       given_back = 0;
       given_back_q = 0;
       mshr_wait_q.delete();
+      port_held_tb = 0;
+      port_given_back = 0;
+      port_given_back_q = 0;
+      port_wait_q.delete();
+      aq_busy_tb = 0;
+      aq_freed_tb = 0;
+      aq_freed_next = 0;
       dmem.fence_valid <= 1'b0;
       dmem.ld_ready    <= 1'b0;
       dmem.st_ready    <= 1'b0;
@@ -664,6 +704,46 @@ module tb_l1d;
         dmem.fence_valid <= 1'b1;
       end
 
+      // ATOMIC QUEUE DECISION
+      // An atomic lane is never held off. Unless the line refuses it for order, it takes an
+      // entry when one is free and held for it, or when the free entries exceed the held ones
+      // and those freed at the last edge, and is refused for the port otherwise.
+      aq_freed_tb = aq_freed_next;
+      aq_freed_next = 0;
+      if (int'(dmem.wake_count[WAIT_PORT]) != aq_freed_tb)
+        fail($sformatf("port wake count %0d with %0d queue entries freed at the last edge",
+                       dmem.wake_count[WAIT_PORT], aq_freed_tb));
+      if ((dmem.wake_count[WAIT_BANK] != '0) || (dmem.wake_count[WAIT_SLOT] != '0))
+        fail("wake count of an LSU resource from the L1D");
+      if (dmem.req_valid && (req_cur.kind == DMEM_ATOMIC)) begin
+        if (!dmem.req_ready) begin
+          fail("atomic lane held off with req_ready low");
+        end else if (!dmem.req_refuse || (dmem.req_res != WAIT_ORDER)) begin
+          int spare;
+          bit room;
+
+          spare = ATOMQ_ENTRIES - aq_busy_tb;
+          room = req_cur.port_held ? (spare > 0) :
+              (spare > int'(dmem.port_held_count) + aq_freed_tb);
+          port_decisions++;
+          if (room && dmem.req_refuse)
+            fail($sformatf("atomic lane refused for %0d with %0d queue entries free, held %0d",
+                           dmem.req_res, spare, req_cur.port_held));
+          else if (!room && !dmem.req_refuse)
+            fail($sformatf("atomic lane taken with %0d entries free, %0d held, %0d just freed",
+                           spare, dmem.port_held_count, aq_freed_tb));
+          else if (!room && (dmem.req_res != WAIT_PORT))
+            fail($sformatf("atomic lane refused for %0d with the queue short", dmem.req_res));
+          if (req_cur.port_held && dmem.req_refuse)
+            fail("an atomic lane woken by a freed entry was refused for the queue again");
+          if (dmem.req_refuse && (spare > 0)) port_reserved_refusals++;
+          if (!dmem.req_refuse && req_cur.port_held) port_held_taken++;
+        end
+      end
+      if (dmem.req_valid && dmem.req_ready && (req_cur.kind == DMEM_LOAD) && !dmem.req_refuse &&
+          (aq_busy_tb == ATOMQ_ENTRIES))
+        loads_past_full_queue++;
+
       // REQUEST HANDSHAKE
       if (dmem.req_valid && dmem.req_ready && hold_probe && (req_cur.line == hold_line)) begin
         if ((req_cur.kind != DMEM_LOAD) && (req_cur.warp == warp_id_t'(0))) begin
@@ -693,6 +773,10 @@ module tb_l1d;
         if (req_cur.held) begin
           held_tb--;
           if (dmem.req_refuse || !dmem.req_alloc) given_back++;
+        end
+        if (req_cur.port_held) begin
+          port_held_tb--;
+          if (dmem.req_refuse) port_given_back++;
         end
         if (timed_armed && (req_cur.kind != DMEM_LOAD) && (req_cur.line == timed_line)) begin
           if (timed_seen < 0) begin
@@ -726,12 +810,15 @@ module tb_l1d;
             if (!u_dut.u_miss.mq_match && !u_dut.u_miss.prt_full)
               fail("a miss woken by a freed allocation was refused for the allocation again");
           end
+          req_cur.port_held = 1'b0;
           if (hold_probe && (req_cur.kind != DMEM_LOAD) && (req_cur.line == hold_line) &&
               (req_cur.warp == warp_id_t'(0))) begin
             hold_store_q.push_back(req_cur);
           end else if ((req_cur.kind == DMEM_LOAD) && (dmem.req_res == WAIT_MSHR)) begin
             req_cur.held = 1'b0;
             mshr_wait_q.push_back(req_cur);
+          end else if ((req_cur.kind == DMEM_ATOMIC) && (dmem.req_res == WAIT_PORT)) begin
+            port_wait_q.push_back(req_cur);
           end else if (order_by_wake && (dmem.req_res == WAIT_ORDER)) begin
             order_waiter_q.push_back(req_cur);
           end else begin
@@ -791,6 +878,8 @@ module tb_l1d;
               op_seq++;
               at_port.push_back(a);
               line_at_pending[req_cur.line]++;
+              aq_busy_tb++;
+              if (aq_busy_tb > aq_busy_max) aq_busy_max = aq_busy_tb;
             end
           endcase
         end
@@ -888,6 +977,25 @@ module tb_l1d;
         end
       end
       dmem.held_count <= HELD_W'(held_tb + given_back_q);
+
+      // WAKE-UPS OF PORT WAITERS
+      begin
+        int frees;
+
+        frees = int'(dmem.wake_count[WAIT_PORT]) + port_given_back_q;
+        for (int k = 0; k < frees && port_wait_q.size() != 0; k++) begin
+          req_t r;
+
+          r = port_wait_q.pop_front();
+          r.port_held = 1'b1;
+          port_held_tb++;
+          retry_q.push_front(r);
+          retry_time_q.push_front(cycle);
+        end
+        port_given_back_q = port_given_back;
+        port_given_back = 0;
+      end
+      dmem.port_held_count <= HELD_W'(port_held_tb + port_given_back_q);
 
       if (($urandom_range(0, 2999) == 0)) hot_base = $urandom_range(0, NLINES - 1);
       if ((cycle % 4000) == 0) begin
@@ -1193,9 +1301,12 @@ module tb_l1d;
           port_time_q.push_back(cycle + $urandom_range(1, atom_lat));
         end
       end
-      atom.req_ready <= ($urandom_range(0, 2) != 0);
-      if (atom.rsp_valid && atom.rsp_ready) atom.rsp_valid <= 1'b0;
-      else if (!atom.rsp_valid && (port_q.size() != 0) && (port_time_q[0] <= cycle)) begin
+      atom.req_ready <= port_slow ? ($urandom_range(0, 99) < 4) : ($urandom_range(0, 2) != 0);
+      if (atom.rsp_valid && atom.rsp_ready) begin
+        atom.rsp_valid <= 1'b0;
+        aq_busy_tb--;
+        aq_freed_next = 1;
+      end else if (!atom.rsp_valid && (port_q.size() != 0) && (port_time_q[0] <= cycle)) begin
         atomic_t    a;
         at_result_t e;
         int         id;
@@ -1314,6 +1425,12 @@ module tb_l1d;
     order_by_wake = 1'b0;
     hold_probe = 1'b0;
     hold_store_time = -1;
+    port_slow = 1'b0;
+    aq_busy_max = 0;
+    port_decisions = 0;
+    port_held_taken = 0;
+    port_reserved_refusals = 0;
+    loads_past_full_queue = 0;
     hold_drop_req = 1'b0;
     hold_drop_at = -1;
     race_armed = 1'b0;
@@ -1334,6 +1451,56 @@ module tb_l1d;
 
     traffic_on = 1'b0;
     drain("random traffic");
+    $display("random traffic: %0d atomic lanes refused for the queue, %0d woken lanes taken",
+             refusals[WAIT_PORT], port_held_taken);
+
+    // ATOMICS AGAINST A SLOW PORT
+    // The port takes a request in about 4% of cycles, so the queue fills. Refused lanes wait for
+    // the port wake count and replay on the entry held for them, while fresh atomic lanes and
+    // loads of other lines keep arriving and loads are still accepted.
+    begin
+      int refused_before;
+      int held_before;
+      int reserved_before;
+      int loads_before;
+      int decisions_before;
+
+      fence_and_wait();
+      refused_before = refusals[WAIT_PORT];
+      held_before = port_held_taken;
+      reserved_before = port_reserved_refusals;
+      loads_before = loads_past_full_queue;
+      decisions_before = port_decisions;
+      aq_busy_max = 0;
+      port_slow = 1'b1;
+      for (int k = 0; k < SLOW_ATOMICS; k++) begin
+        req_t r;
+
+        r = blank_request(SLOW_ATOMIC_LINE + $urandom_range(0, 7));
+        r.kind = DMEM_ATOMIC;
+        r.amo = amo_op_e'($urandom_range(0, 10));
+        r.word = 5'($urandom_range(0, WORDS - 1));
+        r.lane = 5'(k % 32);
+        r.warp = warp_id_t'($urandom_range(0, NUM_WARPS - 1));
+        r.tag = dmem_tag_t'($urandom_range(0, 3));
+        r.adata = (r.amo == AMO_LR) ? '0 : $urandom;
+        directed_q.push_back(r);
+        if ((k % 3) == 0) directed_q.push_back(load_of(SLOW_LOAD_LINE + $urandom_range(0, 19)));
+      end
+      drain("slow atomic port");
+      port_slow = 1'b0;
+      $display("slow atomic port: %0d decisions, %0d refusals (%0d with entries held), %0d woken",
+               port_decisions - decisions_before, refusals[WAIT_PORT] - refused_before,
+               port_reserved_refusals - reserved_before, port_held_taken - held_before);
+      $display("slow atomic port: queue reached %0d of %0d, %0d loads accepted while it was full",
+               aq_busy_max, ATOMQ_ENTRIES, loads_past_full_queue - loads_before);
+      if (aq_busy_max != ATOMQ_ENTRIES) fail("the atomic queue never filled");
+      if (refusals[WAIT_PORT] == refused_before) fail("no atomic lane was refused for the queue");
+      if (port_held_taken == held_before) fail("no woken atomic lane took its held entry");
+      if (port_reserved_refusals == reserved_before)
+        fail("no fresh atomic lane was refused for an entry held for a woken one");
+      if (loads_past_full_queue == loads_before) fail("no load was accepted past a full queue");
+    end
 
     // STORE AGAINST A SLOT THAT OWES ANSWERS
     // Five loads merge into one refill of the watched line while the answers are held. The
@@ -1528,7 +1695,7 @@ module tb_l1d;
     $display("woken miss replays: %0d taken, %0d refused again for a queued line or full table",
              held_taken, held_refused);
     if (loads_done < 1000 || stores_done < 300 || atomics_done < 50 || fences_done < 5 ||
-        held_taken == 0)
+        held_taken == 0 || port_decisions < SLOW_ATOMICS)
       fail("too little traffic completed");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
@@ -1540,7 +1707,7 @@ module tb_l1d;
 
     waited = 0;
     while ((waited < DRAIN_LIMIT) && (req_active || (retry_q.size() != 0) || fence_busy ||
-           (directed_q.size() != 0) || (mshr_wait_q.size() != 0) ||
+           (directed_q.size() != 0) || (mshr_wait_q.size() != 0) || (port_wait_q.size() != 0) ||
            (order_waiter_q.size() != 0) || (st_axi.size() != 0) ||
            (st_done.size() != 0) || (at_port.size() != 0) || (at_expect.size() != 0) ||
            (port_q.size() != 0) || refill.req_valid || tags_busy() || refills_busy())) begin
@@ -1902,6 +2069,7 @@ module tb_l1d;
     r.lane = '0;
     r.adata = '0;
     r.held = 1'b0;
+    r.port_held = 1'b0;
     return r;
   endfunction
 
