@@ -36,6 +36,7 @@ const
   ORDER_CHECK: true;           -- a request goes to the L1D only as its warp's oldest unaccepted
   BEHIND_WAITS_OLDEST: true;   -- a WAIT_BEHIND entry waits until its number is the oldest
   HOLD_UNITS: true;            -- a woken MSHR waiter holds an allocation unit for its replay
+  HOLD_PORT: true;             -- a woken port waiter holds an atomic queue entry for its replay
   DROP_ENDS_WAIT: true;        -- a drop clears the warp's waiter record before that cycle's wake
   PASS_UNUSED_WAKE: true;      -- a wake its replay did not use goes to the next waiter
 
@@ -112,7 +113,8 @@ type
     res: res_t;
   end;
 
-  -- a woken waiter until its replay is decided, holding a unit if it waits on RES_MSHR
+  -- a woken waiter until its replay is decided, holding a unit on RES_MSHR and an atomic
+  -- queue entry on RES_PORT
   hold_rec: record
     valid: boolean;
     op: op_t;
@@ -415,6 +417,26 @@ begin
   n := 0;
   for u: warp_t do
     if hs[u].valid & hs[u].res = RES_MSHR then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function port_holds(hs: hold_tab): 0..WARPS;
+var n: 0..WARPS;
+begin
+  n := 0;
+  for u: warp_t do
+    if hs[u].valid & hs[u].res = RES_PORT then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function free_atomq(as: atomq_tab): 0..ATOMQ;
+var n: 0..ATOMQ;
+begin
+  n := 0;
+  for a: atomq_t do
+    if !as[a].valid then n := n + 1; end;
   end;
   return n;
 end;
@@ -1010,7 +1032,6 @@ var fence_warp: warp_t;
 var fence_op: op_t;
 var fence_now: boolean;
 var fence_start: boolean;
-var held: boolean;
 var order_refused: boolean;
 var ohold_end: boolean;
 var queued_now: boolean;
@@ -1070,7 +1091,6 @@ begin
   evict := false;
   fence_now := false;
   fence_start := false;
-  held := false;
   order_refused := false;
   ohold_end := false;
   queued_now := false;
@@ -1474,17 +1494,26 @@ begin
         end;
 
       case AMO, AMO_AQ:
+        -- A fresh atomic leaves the reserved queue entries to the replays that hold them.
+        if matched & old_hold[dw].res = RES_PORT then
+          assert free_atomq(old_atomq) > 0 "held atomic queue entry taken by another request";
+        end;
+        blocked := HOLD_PORT & !(matched & old_hold[dw].res = RES_PORT)
+                   & free_atomq(old_atomq) <= port_holds(old_hold) + old_count[RES_PORT];
         if found.busy | found.queued | (REFUSE_WRITE_ON_SLOT & found.filling)
            | (REFUSE_WRITE_ON_INSTALLED & found.answering) then
           cover "atomic refused for a slot" !found.busy & !found.queued;
           outcome.valid := true;
           outcome.res := RES_ORDER;
           order_refused := true;
-        elsif old_atomq[ATOMQ - 1].valid then
-          -- A full atomic queue holds the request in the decide stage, and the tag stage with it.
-          cover "atomic held for the atomic queue" true;
-          held := true;
+        elsif old_atomq[ATOMQ - 1].valid | blocked then
+          cover "atomic refused for the atomic queue" true;
+          cover "atomic refused for a held queue entry"
+            TOTAL < 4 | blocked & !old_atomq[ATOMQ - 1].valid;
+          outcome.valid := true;
+          outcome.res := RES_PORT;
         else
+          cover "held replay takes its queue entry" matched & old_hold[dw].res = RES_PORT;
           evict := true;
           evict_line := l;
           placed := false;
@@ -1538,7 +1567,7 @@ begin
         end;
       end;
     end;
-    if !held & !outcome.valid & ohold[dw].valid then
+    if !outcome.valid & ohold[dw].valid then
       assert (k = ST | is_atomic(k)) & ohold[dw].op = i & ohold[dw].line = l
         "line hold left by another request";
       cover "held store or atomic accepted" true;
@@ -1546,9 +1575,7 @@ begin
       ohold_end := true;
     end;
 
-    if held then
-      undefine outcome;
-    elsif !outcome.valid then
+    if !outcome.valid then
       for x: op_t do
         if x < i then
           assert accepted(dw, x) "accepted while an older instruction of its warp is unaccepted";
@@ -1579,7 +1606,7 @@ begin
 
     -- A hold ends when its request is decided, whatever the outcome. A replay that takes no
     -- entry of the resource it was woken for passes the wake to the next waiter.
-    if matched & !held then
+    if matched then
       took := !outcome.valid
               & ((old_hold[dw].res = RES_MSHR & (mshr_new | queued_now))
                  | (old_hold[dw].res = RES_WTRACK & wt_new)
@@ -1669,7 +1696,7 @@ begin
   end;
 
   -- A FENCE goes into the fence queue ahead of an aq fence of the same cycle.
-  if old_decide.valid & !held & k = FENCE & !outcome.valid then
+  if old_decide.valid & k = FENCE & !outcome.valid then
     queue_fence(dw, i);
   end;
   if fence_now then
@@ -1677,9 +1704,7 @@ begin
   end;
 
   -- TAG STAGE
-  if held then
-    decide := old_decide;
-  elsif enter then
+  if enter then
     e := collected(w);
     cover "two instructions of a warp in the tag and decide stages"
       INFLIGHT < 2 | old_decide.valid & old_decide.warp = w;
@@ -2120,3 +2145,6 @@ invariant "every hold belongs to its warp's replay"
 
 invariant "a held unit is free for its replay"
   holds_of(hold) <= units(mshr, queue, slot);
+
+invariant "held and reported queue entries are free"
+  !HOLD_PORT | port_holds(hold) + wake_count[RES_PORT] <= free_atomq(atomq);

@@ -35,6 +35,7 @@ const
   ORDER_CHECK: true;            -- a request goes to the L1D only as its warp's oldest unaccepted
   BEHIND_WAITS_OLDEST: true;    -- a WAIT_BEHIND entry waits until its number is the oldest
   HOLD_UNITS: true;             -- a woken MSHR waiter holds an allocation unit for its replay
+  HOLD_PORT: true;              -- a woken port waiter holds an atomic queue entry for its replay
   DROP_ENDS_WAIT: true;         -- a drop clears the warp's waiter record
   PASS_UNUSED_WAKE: true;       -- a wake its replay did not use goes to the next waiter
 
@@ -70,7 +71,7 @@ type
   wake_t: 0..MAXCOUNT;
 
   kind_t: enum { LD, ST, AMO, AMO_AQ, FENCE };
-  res_t: enum { RES_MSHR, RES_PRT, RES_WTRACK, RES_ORDER, RES_BEHIND };
+  res_t: enum { RES_MSHR, RES_PRT, RES_WTRACK, RES_ORDER, RES_PORT, RES_BEHIND };
   op_state_t: enum { OP_NONE, OP_ISSUED, OP_ACCEPTED, OP_DONE, OP_DROPPED };
 
   -- where the scheduler sees an issued, unaccepted instruction
@@ -109,7 +110,8 @@ type
     res: res_t;
   end;
 
-  -- a woken waiter until its replay is decided, holding a unit if it waits on RES_MSHR
+  -- a woken waiter until its replay is decided, holding a unit on RES_MSHR and an atomic
+  -- queue entry on RES_PORT
   hold_rec: record
     valid: boolean;
     op: op_t;
@@ -224,9 +226,6 @@ var
   bcount: 0..WTRACK;
   atomq: array[atomq_t] of atomq_rec;
   rspcount: 0..ATOMQ;
-  held: boolean;                         -- an atomic waits at the L1D input for the atomic queue
-  held_warp: warp_t;
-  held_op: op_t;
 
   -- FENCES
   -- The LSU queues fences in order and the L1D runs one at a time.
@@ -382,6 +381,26 @@ begin
   return n;
 end;
 
+function port_holds(): 0..WARPS;
+var n: 0..WARPS;
+begin
+  n := 0;
+  for u: warp_t do
+    if hold[u].valid & hold[u].res = RES_PORT then n := n + 1; end;
+  end;
+  return n;
+end;
+
+function free_atomq(): 0..ATOMQ;
+var n: 0..ATOMQ;
+begin
+  n := 0;
+  for a: atomq_t do
+    if !atomq[a].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
 function line_has_mshr(l: line_t): boolean;
 begin
   return exists m: mshr_t do mshr[m].valid & mshr[m].line = l end;
@@ -463,7 +482,7 @@ begin
        & (forall p: prt_t do !prt[p].valid end)
        & (forall t: wtrack_t do !wtrack[t].valid end)
        & (forall a: atomq_t do !atomq[a].valid end)
-       & fq_count = 0 & !held;
+       & fq_count = 0;
 end;
 
 -- CHECKER
@@ -843,9 +862,6 @@ begin
     undefine atomq[a].fence_wait;
   end;
   rspcount := 0;
-  held := false;
-  undefine held_warp;
-  undefine held_op;
   for f: fq_t do
     undefine fq[f].warp;
     undefine fq[f].op;
@@ -866,10 +882,10 @@ var l: line_t;
 var placed: boolean;
 var refused: boolean;
 var res: res_t;
-var stalled: boolean;
 var hit: boolean;
 var unit_taken: boolean;
 var wt_taken: boolean;
+var at_taken: boolean;
 var prt_taken: boolean;
 var table_res: res_t;
 var load_queued: boolean;
@@ -887,10 +903,10 @@ begin
   assert !report[w][i].valid "request while its last refusal is on its way";
   k := warp[w].ops[i].kind;
   refused := false;
-  stalled := false;
   hit := false;
   unit_taken := false;
   wt_taken := false;
+  at_taken := false;
   prt_taken := false;
   load_queued := false;
   store_queued := false;
@@ -1033,6 +1049,12 @@ begin
 
     case AMO, AMO_AQ:
       l := warp[w].ops[i].line;
+      -- A fresh atomic leaves the reserved queue entries to the replays that hold them.
+      if matched & hold[w].res = RES_PORT then
+        assert free_atomq() > 0 "held atomic queue entry taken by another request";
+      end;
+      blocked := HOLD_PORT & !(matched & hold[w].res = RES_PORT)
+                 & free_atomq() <= port_holds() + freed[RES_PORT];
       if REFUSE_ATOMIC_ON_MISS & (line_has_mshr(l) | line_queued(l)) then
         cover "atomic refused behind a miss" true;
         refused := true;
@@ -1042,14 +1064,15 @@ begin
         cover "atomic refused for a slot" true;
         refused := true;
         res := RES_ORDER;
-      elsif atomq[ATOMQ - 1].valid then
-        -- A full atomic queue holds the request at the L1D input, and every warp behind it.
-        cover "atomic held for the atomic queue" true;
-        stalled := true;
-        held := true;
-        held_warp := w;
-        held_op := i;
+      elsif atomq[ATOMQ - 1].valid | blocked then
+        cover "atomic refused for the atomic queue" true;
+        cover "atomic refused for a held queue entry"
+          TOTAL < 4 | blocked & !atomq[ATOMQ - 1].valid;
+        refused := true;
+        res := RES_PORT;
       else
+        cover "held replay takes its queue entry" matched & hold[w].res = RES_PORT;
+        at_taken := true;
         if EVICT_ON_WRITE then
           cache[l].valid := false;
           undefine cache[l].data;
@@ -1079,9 +1102,6 @@ begin
   end;
 
   -- OUTCOME
-  if stalled then
-    return;
-  end;
   -- Two MSHRs and two lines never queue a miss or run out of units, and three instructions
   -- never fill the pending-request table.
   cover "load refused behind a queued miss of its line" LINES <= MSHRS | load_queued;
@@ -1123,7 +1143,7 @@ begin
   if matched then
     took := !refused
             & ((hold[w].res = RES_MSHR & unit_taken) | (hold[w].res = RES_PRT & prt_taken)
-               | (hold[w].res = RES_WTRACK & wt_taken));
+               | (hold[w].res = RES_WTRACK & wt_taken) | (hold[w].res = RES_PORT & at_taken));
     cover "woken replay refused again" refused;
     cover "woken replay takes no entry of its resource" !refused & !took;
     if PASS_UNUSED_WAKE & !took then
@@ -1174,7 +1194,7 @@ ruleset w: warp_t do
   -- The staging register passes a warp's collected instructions oldest first. The choice
   -- between warps is free.
   rule "LSU takes a request"
-    !held & collected(w) < OPS
+    collected(w) < OPS
   ==>
   var i: op_t;
   begin
@@ -1315,21 +1335,6 @@ begin
     if woken[x] then remove_waiter(x); end;
   end;
   for x: res_t do freed[x] := 0; end;
-end;
-
--- The held atomic blocks the L1D input for every warp until the atomic queue has room.
-rule "held atomic retried"
-  held & !atomq[ATOMQ - 1].valid
-==>
-var w: warp_t;
-var i: op_t;
-begin
-  w := held_warp;
-  i := held_op;
-  held := false;
-  undefine held_warp;
-  undefine held_op;
-  lsu_request(w, i);
 end;
 
 -- MISS PATH
@@ -1546,6 +1551,7 @@ begin
   undefine atomq[ATOMQ - 1].done;
   undefine atomq[ATOMQ - 1].ver;
   undefine atomq[ATOMQ - 1].fence_wait;
+  give_back(RES_PORT);
 
   if aq then
     queue_fence(w, i);
@@ -1773,6 +1779,9 @@ invariant "every hold belongs to its warp's replay"
 
 invariant "reserved units never exceed the free units"
   holds_of() + freed[RES_MSHR] <= units();
+
+invariant "held and reported queue entries are free"
+  !HOLD_PORT | port_holds() + freed[RES_PORT] <= free_atomq();
 
 -- Some covers hold trivially at sizes where the case cannot arise.
 cover "refused with every MSHR and queue entry busy"
