@@ -63,6 +63,10 @@ refusal, the slots and the queued miss of the line, and checks that no new miss 
 taken and that the held request is refused again only while one of them is busy. Without the
 hold the default run fails on trace T. The message model does not have the hold.
 
+An atomic that finds the L1D's atomic queue full is refused with ``WAIT_PORT``, and the
+waiters woken by freed queue entries hold one entry each until their replay is decided, as the
+notes give for the write tracker. Both models have this rule and pass with it.
+
 Message model
 -------------
 
@@ -79,11 +83,9 @@ choice between warps is free.
 The LSU's order check and the L1D decide a request in one step. A request whose instruction is
 not its warp's oldest unaccepted one is refused with ``WAIT_BEHIND``. Any other is accepted
 (hit, merge into an MSHR, new MSHR, new queued miss, write-tracker entry, atomic entry, FENCE)
-or refused with its resource (MSHR, pending-request table, write tracker, order). A load whose
-line has a queued miss is refused for the MSHR resource. An atomic that finds the atomic queue
-full is held at the L1D input, which blocks every warp's line requests until the queue has
-room. An acceptance is seen by the scheduler in the same step and raises the warp's
-oldest-unaccepted count.
+or refused with its resource (MSHR, pending-request table, write tracker, order, atomic queue).
+A load whose line has a queued miss is refused for the MSHR resource. An acceptance is seen by
+the scheduler in the same step and raises the warp's oldest-unaccepted count.
 
 A refusal joins the LSU's waiters as the youngest of its resource, unless it is ``WAIT_BEHIND``,
 and travels to the scheduler as a message that carries its instruction's number. The scheduler
@@ -91,10 +93,11 @@ makes it a replay entry. A ``WAIT_BEHIND`` entry is woken once its number is the
 unaccepted one, and an entry on an L1D resource is woken by ``wake[l]``, which is a second
 message and arrives with the refusal or after it. A woken entry replays into a collector unit.
 The L1D's frees are counted per resource (the allocation units gained by an MSHR free, a slot
-free or a queue move, one order wake per slot free, a B response one write-tracker wake, a
-written-back pending request one table wake), and a later step of the LSU applies the counts not
-yet applied to the oldest waiters and to every order waiter. A woken waiter holds its resource
-until its replay is decided, and for the MSHR resource that hold reserves an allocation unit. A
+free or a queue move, one order wake per slot free, a B response one write-tracker wake, an
+atomic response one port wake, a written-back pending request one table wake), and a later step
+of the LSU applies the counts not yet applied to the oldest waiters and to every order waiter. A
+woken waiter holds its resource until its replay is decided. For the MSHR resource that hold
+reserves an allocation unit, and for the atomic queue it reserves a queue entry. A
 replay that takes no entry of the resource it was woken for, or whose entry is dropped, gives
 the wake back to the count. The abort of a warp may rise while it has an unaccepted instruction
 (``ABORTS`` warps in all). The scheduler then drops its entries and every refusal of the warp
@@ -190,14 +193,15 @@ cycle:
 - the scheduler wakes a ``WAIT_BEHIND`` entry whose number was the oldest unaccepted one at the
   start of the cycle.
 
-An atomic that finds the atomic queue full stays in the decide stage, and the tag stage takes
-nothing new, until the queue has room. The line valid bits take a store's eviction first, then
-the install, then the invalidation, so an invalidation also removes a line installed in its
-cycle. The model contains every table of the L1D (tags and valid bits, MSHRs, pending-request
-table, miss queue, fill slots, write tracker, atomic tracker), the fence queue, the LSU's
-waiter list and holds, and the replay entries of the scheduler.
+The line valid bits take a store's eviction first, then the install, then the invalidation, so
+an invalidation also removes a line installed in its cycle. The model contains every table of
+the L1D (tags and valid bits, MSHRs, pending-request table, miss queue, fill slots, write
+tracker, atomic queue), the fence queue, the LSU's waiter list and holds, and the replay entries
+of the scheduler.
 
-The allocation units and their holds follow the microarchitecture notes (Held resources).
+The allocation units, the atomic queue entries and their holds follow the microarchitecture
+notes (Held resources). An atomic that finds the atomic queue full, or finds no free entry
+beyond those reserved, is refused with ``WAIT_PORT``, after the order checks.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +215,10 @@ The allocation units and their holds follow the microarchitecture notes (Held re
      - units gained in the previous cycle, not counting the unit that a miss took in it
    * - Reserved units
      - holds, plus the count reported in the cycle
+   * - ``wake_count[WAIT_PORT]``
+     - atomic responses in the previous cycle, plus the port wakes given back in it
+   * - Reserved atomic queue entries
+     - port holds, plus the count reported in the cycle
    * - Hold
      - set in the cycle after its waiter is woken, ended when its request is decided or its
        entry is dropped
@@ -265,7 +273,9 @@ reused while its read is outstanding).
 - Held units: a hold belongs to its warp's oldest unaccepted instruction while
   that instruction is refused, woken or being replayed, the held units never exceed the free
   units (in the message model, the held units and the MSHR count not yet applied), and a
-  replay that holds a unit always finds one (checked at its decision).
+  replay that holds a unit always finds one (checked at its decision). The same is checked for
+  the atomic queue: the port holds and the port count reported (in the message model, not yet
+  applied) never exceed the free queue entries, and a held replay always finds an entry.
 - Line holds: while a store or atomic holds its line, no miss of the line takes a new MSHR or
   queue slot, and the request is refused for order only while a slot or the queued miss that
   its line had at its first refusal is busy (a queued miss hands its place to the slot it takes).
@@ -281,7 +291,7 @@ Covers make sure that the interesting cases are reached. A cover that is never h
 run. They include a refusal woken at its arrival and refused again (DR-07 of the design
 review), a write by another core between a refill's read and its data (DR-09), a fence that
 waits for a miss, a fence queued behind another, two fences of one warp queued, an aq fence
-that waits for a later atomic of its own warp, an atomic held for the atomic queue, a load
+that waits for a later atomic of its own warp, an atomic refused for the atomic queue, a load
 refused behind a queued miss of its line (in the pipeline, in the cycle that miss moves), a
 merge in the cycle its MSHR frees, a miss in the cycle a write to its line is answered, a store
 refused in the cycle its MSHR frees, a line request and an install in the cycle of an
@@ -301,8 +311,10 @@ The covers of the order and replay rules are a request refused behind an older r
 instructions of one warp in the tag and decide stages, a ``WAIT_BEHIND`` entry woken in the
 cycle after the acceptance before it, a refusal woken in its decision cycle and at its arrival,
 a woken replay refused again and one that takes no entry of its resource, a replay taking its
-held unit, a fresh miss refused because the free units are held, an entry dropped, a refusal
-dropped at its arrival, an instruction dropped behind a dropped one and a woken entry dropped.
+held unit, a fresh miss refused because the free units are held, an atomic refused for a full
+atomic queue, a fresh atomic refused because the free queue entry is held, a replay taking its
+held queue entry, an entry dropped, a refusal dropped at its arrival, an instruction dropped
+behind a dropped one and a woken entry dropped.
 The message model has the same covers where its steps allow, and also a second instruction of
 a warp sent before the first is accepted, a load refused for a table of filled requests and a
 waiter on the table woken. Its abort covers are states from which a drop must follow (an
@@ -342,64 +354,62 @@ the table except the pipeline model with two MSHRs.
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 3,784,329
-     - 96 s
+     - 6,254,719
+     - 292 s
    * - Message, two MSHRs (``MSHRS: 2``)
      - 2
      - 2, 3, 1, 3
      - 2 per warp
-     - 3,949,552
-     - 148 s
+     - 6,610,370
+     - 424 s
    * - Message, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 2, 1, 3
      - 3 in all
-     - 700,887
-     - 19 s
+     - 1,056,714
+     - 54 s
    * - Message, error (``ERRORS: 1``)
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 6,632,212
-     - 189 s
+     - 10,563,325
+     - 476 s
    * - Pipeline, default
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 1,716,238
-     - 363 s
+     - 2,179,253
+     - 191 s
    * - Pipeline, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 2, 1, 3
      - 3 in all
-     - 456,447
-     - 86 s
+     - 536,882
+     - 55 s
    * - Pipeline, three lines (``LINES: 3``, ``EXTERNAL: 0``)
      - 3
      - 1, 2, 1, 3
      - 2 per warp
-     - 513,180
-     - 155 s
+     - 656,435
+     - 60 s
    * - Pipeline, error (``ERRORS: 1``)
      - 2
      - 1, 2, 1, 3
      - 2 per warp
-     - 2,661,435
-     - 655 s
+     - 3,269,413
+     - 277 s
 
 All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
 reach by its sizes is hit trivially there, as said above. The times are those of one ``make
-model JOBS=2`` run, with two checker threads on an 8-thread machine shared with other jobs, so
-they vary between runs. Separate runs of the two defaults under ``/usr/bin/time`` used 397 MB
-(message, 123 s) and 190 MB (pipeline, 148 s).
+model JOBS=2`` run, with two checker threads on an 8-thread machine shared with other jobs
+(load average 2 to 6), so they vary between runs. Separate runs of the two defaults under
+``/usr/bin/time`` used 623 MB (message, 275 s) and 236 MB (pipeline, 189 s).
 
-The pipeline rows are from runs with the line hold, with two checker threads each, on a
-machine whose load average stood at about 20 for all of them. The hold added 6 to 7% to the
-states of the pipeline runs (1,619,811, 438,040, 490,972 and 2,476,992 before), and the times above
-are those of the loaded machine, so the default and error runs went past five minutes there.
-They were not repeated on an idle machine. The message rows are from before the hold, and the
-message model did not change. Its default, run again in the same ``make model`` run, explored
-the same 3,784,329 states in 412 s, and its other rows were not run again.
+The refusal for a full atomic queue and the port holds added 18% to 28% to the states of the
+pipeline runs and 51% to 67% to those of the message runs, because a refused atomic now goes
+through a refusal, a wake and a replay where it was held before. Two message rows now run past
+five minutes: the two-MSHR run (424 s) and the error run (476 s). Neither has been cut down
+yet, and no smaller configuration of either has been run.
 
 Fill slots made the message model larger. With every step of a slot (install, each answer, its
 free and the queue move it allows) a rule of its own, the default explored 7,581,829 states in
@@ -440,7 +450,7 @@ Each run was made with these commands, from the repository root:
 The pipeline model is run the same way. ``make model JOBS=2`` makes the other configurations by
 changing the constants with ``sed`` in a copy of the model in the build folder, checks that
 each ``sed`` changed the expected number of lines, and then runs every configuration. It took
-14 minutes 56 seconds in all, 782 s of it checking and the rest compiling.
+35 minutes 55 seconds in all, 1,829 s of it checking and the rest compiling.
 Each check is stopped after 30 minutes. The verifier exits with 0 when it finds no error and
 every cover is hit.
 
@@ -572,6 +582,11 @@ report another symptom of the same fault.
    * - A store or atomic refused for order holds its line (``ORDER_HOLD``)
      - Pipeline
      - A new miss to a held line (trace T, 359,362 states, 43 s)
+   * - A woken port waiter holds an atomic queue entry for its replay (``HOLD_PORT``)
+     - Both
+     - A fresh atomic takes the entry that a woken replay holds, and the replay finds the queue
+       full (653,409 states in 79 s in the pipeline, 481,882 states in 33 s in the message
+       model)
    * - An errored line is never installed (``SKIP_ERROR_INSTALL``, with ``ERRORS: 1``)
      - Both
      - A line installed while it has a fresh MSHR, because a load decided after the last beat
@@ -579,8 +594,9 @@ report another symptom of the same fault.
        pipeline, 16,807 in the message model)
 
 The fill-slot rows were run on the present models with one checker thread, at the default
-size unless the row says otherwise, and each failure came within 160 seconds. Two parts of the
-plan's rules are not needed by the checker, and the design keeps them:
+size unless the row says otherwise, and each failure came within 160 seconds. The
+``HOLD_PORT`` row was run at the default size with one checker thread. Two parts of the plan's
+rules are not needed by the checker, and the design keeps them:
 
 - ``REFUSE_WRITE_ON_INSTALLED``, the refusal of a store or atomic while an installed slot still
   owes answers. Without it both models pass every property (1,856,295 states in the pipeline,
@@ -686,7 +702,7 @@ of other warps holds as written.
   invalidation is applied after the install of its own cycle, so no line installed in that cycle
   survives it.
 - The L1D keeps in-flight atomics in order, for their in-order responses and for the AR holds.
-  When that tracker is full the atomic is held at the L1D input, not refused.
+  When that queue is full the atomic is refused with ``WAIT_PORT``.
 - A line request's acceptance reaches the scheduler no later than its first writeback. In the
   pipeline model it reaches it in its decision cycle.
 
@@ -727,8 +743,8 @@ abort, Held resources), in the form the model has. The others are readings of th
   dropped with its hold given back, and only a warp that is not aborting must have a waiting
   entry for a wake or a wake for a waiting entry.
 
-The depth of the atomic tracker (16 in the RTL) is left to the RTL. It is a free choice,
-because a full tracker only holds the input until an atomic response arrives.
+The depth of the atomic queue (16 in the RTL) is left to the RTL. A full queue refuses atomics
+until a response frees an entry, which the models check at one entry.
 
 Fill slots
 ~~~~~~~~~~
@@ -836,10 +852,11 @@ model.
      - ``sct_l1d``: ``wake_count[WAIT_MSHR]`` is ``prt_freed`` plus ``mq_popped``
      - Differed. The models counted MSHR frees and pending requests. They now count pending
        requests and dequeues.
-   * - A full atomic tracker
+   * - A full atomic queue
      - ``sct_l1d``: ``req_ready`` is ``!aq_full`` for an atomic, so the request is held
-     - Differed. The models refused with ``WAIT_PORT``. They now hold the request and block
-       the L1D input.
+     - Differs. The microarchitecture notes (Held resources, LSU and L1D) now refuse the
+       atomic with ``WAIT_PORT`` and hold queue entries for woken waiters, and both models
+       follow the notes. The RTL of that rule has not been read.
    * - A store or atomic to a line with an MSHR or queued miss is refused
        (``REFUSE_STORE_ON_MISS``, ``REFUSE_ATOMIC_ON_MISS``)
      - ``sct_l1d``: ``miss_line_busy`` from ``line_busy_o`` (``mshr_match`` or ``mq_match``)
@@ -884,8 +901,9 @@ model.
 
 The RTL also has stalls that the models leave out, because they only delay a request and free
 themselves: a store waiting for room in the write data buffer (``wt_room``), a hit waiting
-for room in the load output queue (``read_ok``) and the LSU input waiting for its load table,
-line tags, atomic slots, fence queue or shared memory.
+for room in the load output queue (``read_ok``), and the LSU's check stage waiting for a line
+tag of a load, for room in the fence queue or, for a store with misaligned lanes, for its
+warp's write responses.
 
 Counterexamples and their tests
 -------------------------------
@@ -1353,9 +1371,16 @@ What the models leave out
   explored 7,370,000 states in 330 s with 670,000 still queued, and was stopped). At three
   instructions the pending-request table never fills, so trace P and the held-unit covers are
   not reached there.
-- The L1D reads the LSU's holds directly, not through ``held_count``. The LSU's per-number
-  records of load table entries, atomic slots and store error masks, the size of the load
-  table and the 64 line tags, are not modelled.
+- The L1D reads the LSU's holds directly, not through ``held_count`` and
+  ``port_held_count``. The LSU's per-number records of load table entries, atomic slots and
+  store error masks, the size of the load table and the 64 line tags, are not modelled.
+- The write tracker entries are not held for woken waiters, so a fresh store can take the
+  entry that woke a waiter on ``WAIT_WTRACK``, and the models check no bound on tracker holds.
+  The notes hold them as they hold the atomic queue entries.
+- The resources of the LSU itself are left out: shared memory, refused with ``WAIT_BANK``,
+  and the four atomic slots, refused with ``WAIT_SLOT``. The LSU wakes and holds them without
+  the L1D's counts, so a global atomic in the models never waits for a slot, and the only
+  port resource they check is the L1D's atomic queue.
 - R data come as one last beat per line. Beat interleaving, instruction refills on ARIDs 32
   to 35, the AR arbitration and AXI backpressure on AR, AW and W are left out.
 - An errored read is checked only in the error runs, once per run, and for a whole line. Its
