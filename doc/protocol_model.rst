@@ -361,7 +361,7 @@ the table except the pipeline model with two MSHRs.
      - 2, 3, 1, 3
      - 2 per warp
      - 6,610,370
-     - 424 s
+     - 172 s
    * - Message, abort (``TOTAL: 3``, ``ABORTS: 1``)
      - 2
      - 1, 2, 1, 3
@@ -373,7 +373,7 @@ the table except the pipeline model with two MSHRs.
      - 1, 2, 1, 3
      - 2 per warp
      - 10,563,325
-     - 476 s
+     - 209 s
    * - Pipeline, default
      - 2
      - 1, 2, 1, 3
@@ -402,14 +402,18 @@ the table except the pipeline model with two MSHRs.
 All rows of ``make model`` pass, with every cover hit. A cover that a configuration cannot
 reach by its sizes is hit trivially there, as said above. The times are those of one ``make
 model JOBS=2`` run, with two checker threads on an 8-thread machine shared with other jobs
-(load average 2 to 6), so they vary between runs. Separate runs of the two defaults under
-``/usr/bin/time`` used 623 MB (message, 275 s) and 236 MB (pipeline, 189 s).
+(load average 2 to 6), so they vary between runs, except the two-MSHR and error rows of the
+message model, which were run alone with four checker threads (750 MB and 1,060 MB). Separate
+runs of the two defaults under ``/usr/bin/time`` used 623 MB (message, 275 s) and 236 MB
+(pipeline, 189 s). ``make model`` gives each run as many threads as the machine has.
 
 The refusal for a full atomic queue and the port holds added 18% to 28% to the states of the
 pipeline runs and 51% to 67% to those of the message runs, because a refused atomic now goes
-through a refusal, a wake and a replay where it was held before. Two message rows now run past
-five minutes: the two-MSHR run (424 s) and the error run (476 s). Neither has been cut down
-yet, and no smaller configuration of either has been run.
+through a refusal, a wake and a replay where it was held before. With two checker threads the
+two-MSHR and error rows of the message model took 424 s and 476 s, and with four 172 s and
+209 s. Cut to three instructions in all, they explore 353,293 and 512,396 states, but the
+two-MSHR run then leaves the covers of a queued miss and of a woken replay that takes no entry
+unhit, so that cut is not used.
 
 Fill slots made the message model larger. With every step of a slot (install, each answer, its
 free and the queue move it allows) a rule of its own, the default explored 7,581,829 states in
@@ -853,10 +857,10 @@ model.
      - Differed. The models counted MSHR frees and pending requests. They now count pending
        requests and dequeues.
    * - A full atomic queue
-     - ``sct_l1d``: ``req_ready`` is ``!aq_full`` for an atomic, so the request is held
-     - Differs. The microarchitecture notes (Held resources, LSU and L1D) now refuse the
-       atomic with ``WAIT_PORT`` and hold queue entries for woken waiters, and both models
-       follow the notes. The RTL of that rule has not been read.
+     - ``sct_l1d``: ``aq_ok`` compares the free entries with ``port_reserved`` (the held
+       entries and the wake count), or with zero for a request with ``req_port_held``, and an
+       atomic without it is refused with ``WAIT_PORT``
+     - Agree.
    * - A store or atomic to a line with an MSHR or queued miss is refused
        (``REFUSE_STORE_ON_MISS``, ``REFUSE_ATOMIC_ON_MISS``)
      - ``sct_l1d``: ``miss_line_busy`` from ``line_busy_o`` (``mshr_match`` or ``mq_match``)
