@@ -553,7 +553,8 @@ all four, so the LSU takes a whole warp register per transfer instead:
 The input registers, address generation and the per-lane checks (misalignment and the shared
 range) are a module of their own (``sct_lsu_addr``). So are the request stage with its store
 line image and the writeback of a local retirement (``sct_lsu_line``), and the order checks with
-the wake-ups and held allocations of the LSU's waiters (``sct_lsu_order``).
+the wake-ups and held units of the LSU's waiters (``sct_lsu_order``), which keeps the holds of
+each resource in one instance of ``sct_lsu_hold``.
 
 Memory instructions (``sct_lsu_evt_if``)
 ----------------------------------------
@@ -735,8 +736,9 @@ LSU resources
 Two resources of the LSU refuse like those of the L1D, so that no instruction waits in the
 address or check stage for something that the instructions behind it would have to free:
 
-- ``WAIT_BANK``: shared memory takes a hand-over only while its waiting register is empty
-  (``free_o``). That is one unit.
+- ``WAIT_BANK``: a shared instruction is handed over into the waiting register of shared memory
+  while it is empty (``free_o``), or into the spare register behind it (``spare_o``). The spare
+  register is the unit. A shared instruction that finds no room is refused.
 - ``WAIT_SLOT``: the four atomic slots. A global atomic, LR or SC takes a slot at the address
   stage for its first pass and keeps it through every refusal until its last lane is written
   back or it is dropped, because the slot gathers the old values of its accepted lanes. A warp
@@ -747,7 +749,7 @@ Without the refusal, four atomics refused for ``WAIT_ORDER`` hold the four slots
 waits in the address stage for a slot, and their replays wait behind it. The slots are not
 sized to the warps instead, because each is a 32-lane result register.
 
-The LSU frees and hands out these units itself, without the L1D's counts:
+The LSU hands out these units itself, without the L1D's counts:
 
 - Each cycle the oldest waiters on a resource are woken, as many as its free units beyond
   those held. A refusal decided in the cycle takes part as the youngest waiter.
@@ -755,9 +757,18 @@ The LSU frees and hands out these units itself, without the L1D's counts:
   step (the hand-over, or the slot at the address stage) or is refused again, or until its
   entry is dropped or its warp launched. Because the count is taken from the free units in
   every cycle, a hold that ends without taking its unit needs no wake given back.
-- A fresh shared instruction is handed over, and a fresh atomic takes a slot, only if the free
-  units exceed the held ones and those woken in the cycle, or if it is the held instruction
-  itself. A woken replay is therefore never refused again for its own resource.
+- A fresh atomic takes a slot, and a fresh shared instruction the spare register, only if the
+  free units exceed the held ones and the refusal of the cycle, and no waiter on the resource
+  was left unwoken in the previous cycle. Both are taken from registers, so no count of waiters
+  reaches the stage that takes the unit. In a cycle that wakes older waiters with units to
+  spare the fresh instruction is refused although one would be left, which costs it a replay.
+  The held instruction itself takes its unit.
+- The waiting register is never held. A hold lasts for the replay's trip through the scheduler
+  and the collector, and if fresh shared instructions had to leave the whole of shared memory
+  to it, every shared instruction of that time would be refused as well and the refusals would
+  feed each other. A woken replay that finds the waiting register empty goes there and leaves
+  the spare register unused.
+- A woken replay is therefore never refused again for its own resource.
 
 Bound on the wait
 ~~~~~~~~~~~~~~~~~
@@ -843,8 +854,12 @@ The scheduler checker asserts the order of the wakes within its partition
 (``a_replay_passed``). The LSU checker asserts that every waiter is woken within N units of its
 resource (``a_wake_within_units``), and that the first request of a woken store is not refused
 for the write tracker (``a_wt_wake_kept``) and that a tracker hold covers no second line of its
-replay (``a_wt_hold_first_line``). The L1D checker keeps its own count of busy tracker
-entries and asserts that no store is refused for the tracker while the free entries exceed the
+replay (``a_wt_hold_first_line``), and the same for the atomic queue (``a_port_wake_kept``,
+``a_port_hold_first_lane``). For the units of the LSU it asserts that the held count equals the
+holds and never exceeds the free units, and that a woken replay is not refused again for its
+unit (``g_unit[*].a_wake_kept``). It also asserts that no atomic waits in the address stage and
+no shared instruction waits in the check stage (``a_atomic_no_wait``, ``a_shared_no_wait``).
+The L1D checker keeps its own count of busy tracker entries and asserts that no store is refused for the tracker while the free entries exceed the
 held and reported ones (``a_wt_fresh_room``). It also keeps its own copy of the line holds, with
 the fill slots and queued miss of each held line at its first refusal, and asserts that no miss
 to a held line takes a new MSHR or queue slot (``a_order_hold_no_miss``) and that a held request
@@ -1172,6 +1187,10 @@ Ports
    * - ``free_o``
      - out
      - the waiting register is empty, so an instruction can be handed over (registered)
+   * - ``spare_o``
+     - out
+     - the spare register is empty, so a woken replay can be handed over while ``free_o`` is
+       low (registered)
    * - ``start_i``, ``inst_i``, ``lanes_i``, ``addr_i``, ``data_i``, ``trap_i``
      - in
      - hand-over of one shared instruction: its micro-op, the lanes to access (never empty), the
@@ -1200,6 +1219,9 @@ An instruction passes these registers:
   with no idle cycle. The last round is the one that serves every lane still pending, once the
   lanes that wait on a write in D (see Rounds) are taken out, so the round register is never
   loaded while it holds a pending lane.
+- Spare register. A hand-over while the waiting register is full goes into the spare register,
+  which moves into the waiting register when that one moves on. The LSU keeps it for a replay
+  woken for shared memory while one waits (see LSU resources).
 - Round register (R). It holds the instruction's bank, row and byte per lane, its store data and
   its pending lanes. Each cycle it selects one round and accesses the banks.
 - Data stage (D), one cycle after the round. Read data return, load and atomic values are placed

@@ -70,6 +70,7 @@ lsu/sct_lsu_load.sv
 lsu/sct_lsu_retire.sv
 lsu/sct_lsu_smem.sv
 lsu/sct_lsu_line.sv
+lsu/sct_lsu_hold.sv
 lsu/sct_lsu_order.sv
 lsu/sct_lsu.sv
 l1d/sct_l1d_atom.sv

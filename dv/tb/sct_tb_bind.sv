@@ -77,7 +77,7 @@ bind sct_dispatch sct_ctx_probe u_ctx_probe (
 bind sct_lsu_smem sct_smem_probe u_smem_probe (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .take  (start_i & free_o),
+    .take  (start_i),
     .inst  (inst_i),
     .lanes (lanes_i)
 );

@@ -21,6 +21,7 @@ module sct_lsu
   localparam int unsigned ASLOTS = 4;
   localparam int unsigned LIT_W = $clog2(LIT_ENTRIES);
   localparam int unsigned ASLOT_W = $clog2(ASLOTS);
+  localparam int unsigned UNIT_W = $clog2(ASLOTS + 1);
 
   typedef logic [MEM_SLOT_W-1:0] mem_slot_t;
 
@@ -111,6 +112,7 @@ module sct_lsu
   logic c_local_q;  // a shared hand-over, fence or retire is still due
   logic [LIT_W-1:0] c_lit_q;
   logic [ASLOT_W-1:0] c_slot_q;
+  logic c_noslot_q;  // an atomic that took no slot, refused at its first move
 
   logic [LIT_W-1:0] open_lit_q[NUM_WARPS][MEM_SLOTS];
   logic [ASLOT_W-1:0] open_slot_q[NUM_WARPS][MEM_SLOTS];
@@ -118,19 +120,34 @@ module sct_lsu
   logic lit_free;
   logic [LIT_W-1:0] lit_idx;
   logic lit_alloc;
-  logic slot_free;
+  logic [UNIT_W-1:0] slot_free;  // free atomic slots
   logic [ASLOT_W-1:0] slot_idx;
   logic slot_alloc;
+  logic slot_ok;
   logic new_lit;
   logic new_slot;
+  logic addr_recheck;
   logic c_free;
   logic c_done;
+  logic [MEM_SLOTS-1:0] recheck_q[NUM_WARPS];  // refused before anything was recorded
+  logic [UNIT_W-1:0] unit_free[LSU_UNITS];
+  warp_id_t unit_warp[LSU_UNITS];
+  mem_seq_t unit_seq[LSU_UNITS];
+  logic unit_step[LSU_UNITS];
+  logic unit_held[LSU_UNITS];
+  logic unit_room[LSU_UNITS];
 
+  // An atomic asks for a slot at its first pass, and again in a replay that recorded nothing.
+  // Without one it goes on and is refused at its first move, so the stage never waits for a
+  // slot that the replays behind it would free.
+  assign addr_recheck = recheck_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)];
   assign new_lit = (addr_class == OP_GLOAD) && !addr_inst_q.replay && (addr_go != '0);
-  assign new_slot = (addr_class == OP_GATOM) && !addr_inst_q.replay && (addr_go != '0);
-  assign addr_take = addr_valid_q && c_free && (!new_lit || lit_free) && (!new_slot || slot_free);
+  assign new_slot = (addr_class == OP_GATOM) && (!addr_inst_q.replay || addr_recheck) &&
+      (addr_go != '0);
+  assign addr_take = addr_valid_q && c_free && (!new_lit || lit_free);
   assign lit_alloc = addr_take && new_lit;
-  assign slot_alloc = addr_take && new_slot;
+  assign slot_ok = unit_room[UNIT_SLOT] || unit_held[UNIT_SLOT];
+  assign slot_alloc = addr_take && new_slot && slot_ok;
 
   // C-TO-Q MOVE
   q_kind_e    q_kind_q;
@@ -139,6 +156,7 @@ module sct_lsu
   logic       q_load;
   logic       q_final;
   q_kind_e    q_load_kind;
+  wait_res_e  q_load_res;
   lane_mask_t move_lanes;
   lane_mask_t line_lanes;
   logic       store_hold;
@@ -148,6 +166,8 @@ module sct_lsu
   dmem_tag_t  lt_idx;
   logic       smem_free;
   logic       smem_start;
+  logic       smem_ok;
+  logic       smem_spare;
   logic       fq_room;
   logic       fq_push;
   lsu_trap_t  c_trap;
@@ -163,9 +183,15 @@ module sct_lsu
   assign store_first_mis = (c_class_q == OP_GSTORE) && (c_mis_q != '0);
   assign store_mis = q_load && (q_load_kind == Q_LINE) && store_first_mis && (c_rem_q != '0);
 
+  // A shared instruction that finds no room in shared memory is refused instead of waiting
+  // here ahead of every instruction behind it. The spare register behind the waiting register
+  // is taken by a fresh instruction only while no replay waits for it.
+  assign smem_ok = smem_free || (smem_spare && (unit_room[UNIT_BANK] || unit_held[UNIT_BANK]));
+
   always_comb begin
     q_load      = 1'b0;
     q_load_kind = Q_LINE;
+    q_load_res  = WAIT_BEHIND;
     move_lanes  = '0;
     smem_start  = 1'b0;
     fq_push     = 1'b0;
@@ -176,21 +202,27 @@ module sct_lsu
           move_lanes = line_lanes;
         end
         if (store_first_mis && !local_ok) begin
-          q_load_kind = Q_BEHIND;
+          q_load_kind = Q_REFUSE;
           move_lanes  = '0;
+        end
+        if (c_noslot_q) begin
+          q_load_kind = Q_REFUSE;
+          q_load_res  = local_ok ? WAIT_SLOT : WAIT_BEHIND;
+          move_lanes  = c_rem_q;
         end
       end else if (c_local_q) begin
         if (!local_ok) begin
           q_load      = 1'b1;
-          q_load_kind = Q_BEHIND;
+          q_load_kind = Q_REFUSE;
         end else if (c_class_q == OP_FENCE) begin
           q_load      = fq_room;
           q_load_kind = Q_ACCEPT;
           fq_push     = fq_room;
         end else if ((c_class_q == OP_SHARED) && (c_go_q != '0)) begin
-          q_load      = smem_free;
-          q_load_kind = Q_ACCEPT;
-          smem_start  = smem_free;
+          q_load      = 1'b1;
+          q_load_kind = smem_ok ? Q_ACCEPT : Q_REFUSE;
+          q_load_res  = WAIT_BANK;
+          smem_start  = smem_ok;
         end else begin
           q_load      = 1'b1;
           q_load_kind = Q_RETIRE;
@@ -206,23 +238,26 @@ module sct_lsu
   // CHECK STAGE STATE
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-      c_local_q <= 1'b0;
-      c_mis_q   <= '0;
-      c_range_q <= '0;
-      c_rem_q   <= '0;
+      c_valid_q  <= 1'b0;
+      c_local_q  <= 1'b0;
+      c_noslot_q <= 1'b0;
+      c_mis_q    <= '0;
+      c_range_q  <= '0;
+      c_rem_q    <= '0;
     end else begin
       if (addr_take) begin
         c_valid_q <= 1'b1;
-        c_mis_q   <= addr_mis;
+        c_noslot_q <= new_slot && !slot_ok;
+        c_mis_q <= addr_mis;
         c_range_q <= addr_range;
-        c_rem_q   <= ((addr_class == OP_SHARED) || (addr_class == OP_FENCE)) ? '0 : addr_go;
+        c_rem_q <= ((addr_class == OP_SHARED) || (addr_class == OP_FENCE)) ? '0 : addr_go;
         c_local_q <= (addr_class == OP_SHARED) || (addr_class == OP_FENCE) || (addr_go == '0);
       end else if (c_free) begin
         c_valid_q <= 1'b0;
-        c_rem_q   <= '0;
+        c_noslot_q <= 1'b0;
+        c_rem_q <= '0;
         c_local_q <= 1'b0;
-        c_mis_q   <= '0;
+        c_mis_q <= '0;
         c_range_q <= '0;
       end else if (q_load) begin
         // The failed lanes go with the first move, to a store table, shared memory or a retirement.
@@ -256,7 +291,7 @@ module sct_lsu
       c_addr_q  <= (addr_class == OP_SHARED) ? addr_phys : addr_q;
       c_lit_q   <= addr_inst_q.replay ?
           open_lit_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] : lit_idx;
-      c_slot_q  <= addr_inst_q.replay ?
+      c_slot_q  <= (addr_inst_q.replay && !addr_recheck) ?
           open_slot_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] : slot_idx;
     end
     if (lit_alloc) open_lit_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)] <= lit_idx;
@@ -272,55 +307,73 @@ module sct_lsu
       (c_inst_q.mem.kind == MEM_LOAD) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
 
   // LINE REQUEST STAGE
-  dmem_kind_e               q_dkind_q;
+  dmem_kind_e                 q_dkind_q;
   // The immediate and group mask are not needed past the check stage.
   /* verilator lint_off UNUSEDSIGNAL */
-  lsu_inst_t                q_inst_q;
+  lsu_inst_t                  q_inst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_mask_t               q_lanes_q;
-  dmem_tag_t                q_tag_q;
-  logic       [        4:0] q_lane_q;
-  logic       [  LIT_W-1:0] q_lit_q;
-  logic       [ASLOT_W-1:0] q_slot_q;
-  logic                     q_line_req;
-  logic                     q_order_ok;
-  logic                     q_line_go;
-  logic                     q_behind;
-  logic                     q_take;
-  logic                     local_q_req;
-  logic                     local_gnt;
-  logic       [ PART_W-1:0] retire_part;
-  lsu_wb_t                  retire_wb;
-  lsu_trap_t                retire_trap;
+  lane_mask_t                 q_lanes_q;
+  dmem_tag_t                  q_tag_q;
+  logic       [          4:0] q_lane_q;
+  logic       [    LIT_W-1:0] q_lit_q;
+  logic       [  ASLOT_W-1:0] q_slot_q;
+  logic                       q_line_req;
+  logic                       q_order_ok;
+  logic                       q_line_go;
+  logic                       q_take;
+  logic                       local_q_req;
+  logic                       local_gnt;
+  logic       [   PART_W-1:0] retire_part;
+  lsu_wb_t                    retire_wb;
+  lsu_trap_t                  retire_trap;
 
   // EVENTS
-  wait_res_e refuse_res;
-
-  assign refuse_res = q_behind ? WAIT_BEHIND : dmem.req_res;
+  wait_res_e                  refuse_res;
+  logic                       local_ref;
+  wait_res_e                  local_res;
 
   // ORDER, WAKE-UPS AND HELD ALLOCATIONS
-  logic [NUM_WARPS-1:0] wake_q;
+  logic       [NUM_WARPS-1:0] wake_q;
 
-  sct_lsu_order u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .init_valid_i(warp_ctl.init_valid),
-      .init_warp_i (warp_ctl.init_warp),
-      .drop_entry_i(drop_entry),
-      .drop_warp_i (drop_warp),
-      .local_warp_i(c_inst_q.warp),
-      .local_seq_i (c_inst_q.seq),
-      .local_ok_o  (local_ok),
-      .req_warp_i  (q_inst_q.warp),
-      .req_seq_i   (q_inst_q.seq),
-      .req_kind_i  (q_dkind_q),
-      .req_go_i    (q_line_go),
-      .refuse_i    (q_ref),
-      .behind_i    (q_behind),
-      .accept_i    (q_accept_final),
-      .order_ok_o  (q_order_ok),
-      .wake_o      (wake_q),
-      .dmem        (dmem)
+  assign unit_free[UNIT_BANK] = UNIT_W'(smem_spare);
+  assign unit_warp[UNIT_BANK] = c_inst_q.warp;
+  assign unit_seq[UNIT_BANK]  = c_inst_q.seq;
+  assign unit_step[UNIT_BANK] = q_load;
+  assign unit_free[UNIT_SLOT] = slot_free;
+  assign unit_warp[UNIT_SLOT] = addr_inst_q.warp;
+  assign unit_seq[UNIT_SLOT]  = addr_inst_q.seq;
+  assign unit_step[UNIT_SLOT] = addr_take;
+
+  sct_lsu_order #(
+      .UNIT_W(UNIT_W)
+  ) u_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_valid_i  (warp_ctl.init_valid),
+      .init_warp_i   (warp_ctl.init_warp),
+      .drop_entry_i  (drop_entry),
+      .drop_warp_i   (drop_warp),
+      .local_warp_i  (c_inst_q.warp),
+      .local_seq_i   (c_inst_q.seq),
+      .local_ok_o    (local_ok),
+      .req_warp_i    (q_inst_q.warp),
+      .req_seq_i     (q_inst_q.seq),
+      .req_kind_i    (q_dkind_q),
+      .req_go_i      (q_line_go),
+      .refuse_i      (q_ref),
+      .refuse_res_i  (refuse_res),
+      .local_refuse_i(local_ref),
+      .local_res_i   (local_res),
+      .accept_i      (q_accept_final),
+      .order_ok_o    (q_order_ok),
+      .unit_free_i   (unit_free),
+      .unit_warp_i   (unit_warp),
+      .unit_seq_i    (unit_seq),
+      .unit_step_i   (unit_step),
+      .unit_held_o   (unit_held),
+      .unit_room_o   (unit_room),
+      .wake_o        (wake_q),
+      .dmem          (dmem)
   );
 
   // Acceptance is sent in the cycle the L1D takes the last line, so the warp's next memory
@@ -363,9 +416,8 @@ module sct_lsu
 
   // DROPPED INSTRUCTIONS
   // The scheduler names each dropped entry by warp and number, and the tables of the number
-  // give its load entry, atomic slot or store. A local step refused behind recorded nothing, so
-  // a dropped one is retired here through the local port.
-  logic          [MEM_SLOTS-1:0] recheck_q   [NUM_WARPS];  // refused at a local step
+  // give its load entry, atomic slot or store. An instruction refused before anything of it
+  // was recorded is retired here through the local port when it is dropped.
   logic          [MEM_SLOTS-1:0] drop_pend_q [NUM_WARPS];
   reg_t                          drop_rd_q   [NUM_WARPS] [MEM_SLOTS];
   logic          [MEM_SLOTS-1:0] drop_we_q   [NUM_WARPS];
@@ -421,7 +473,7 @@ module sct_lsu
 
   always_ff @(posedge clk_i) begin
     if (q_ref) begin
-      recheck_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= (q_kind_q == Q_BEHIND);
+      recheck_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= (q_kind_q == Q_REFUSE);
       drop_rd_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <= q_inst_q.rd;
       drop_we_q[q_inst_q.warp][mem_slot_of(q_inst_q.seq)] <=
           q_inst_q.rd_we && (mem_class(q_inst_q.mem.kind) != RETIRE_STORE);
@@ -458,7 +510,7 @@ module sct_lsu
   logic                            chk_recheck;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chk_recheck = recheck_q[addr_inst_q.warp][mem_slot_of(addr_inst_q.seq)];
+  assign chk_recheck = addr_recheck;
 
   assign chk_line_split = q_load && !q_final && (q_load_kind == Q_LINE) &&
       ((c_class_q == OP_GLOAD) || (c_class_q == OP_GSTORE));
@@ -517,7 +569,7 @@ module sct_lsu
       .alloc_inst_i(addr_inst_q),
       .alloc_gen_i(gen_q[addr_inst_q.warp]),
       .alloc_mis_i(addr_mis),
-      .slot_free_o(slot_free),
+      .free_o(slot_free),
       .slot_idx_o(slot_idx),
       .lane_done_i(q_take && (q_dkind_q == DMEM_ATOMIC)),
       .lane_slot_i(q_slot_q),
@@ -545,6 +597,7 @@ module sct_lsu
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .free_o    (smem_free),
+      .spare_o   (smem_spare),
       .start_i   (smem_start),
       .inst_i    (c_inst_q),
       .lanes_i   (c_go_q),
@@ -582,6 +635,7 @@ module sct_lsu
       .line_lanes_o  (line_lanes),
       .load_i        (q_load),
       .load_kind_i   (q_load_kind),
+      .load_res_i    (q_load_res),
       .load_final_i  (q_final),
       .load_lanes_i  (move_lanes),
       .tag_i         (lt_idx),
@@ -598,8 +652,10 @@ module sct_lsu
       .slot_o        (q_slot_q),
       .line_req_o    (q_line_req),
       .line_go_o     (q_line_go),
-      .behind_o      (q_behind),
       .refuse_o      (q_ref),
+      .refuse_res_o  (refuse_res),
+      .local_refuse_o(local_ref),
+      .local_res_o   (local_res),
       .take_o        (q_take),
       .accept_final_o(q_accept_final),
       .drop_warp_i   (drop_local_warp),

@@ -5,7 +5,8 @@ module sct_lsu_atom
   import sct_mem_pkg::*;
 #(
     parameter  int unsigned SLOTS  = 4,
-    localparam int unsigned SLOT_W = $clog2(SLOTS)
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned FREE_W = $clog2(SLOTS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,7 +20,7 @@ module sct_lsu_atom
     /* verilator lint_on UNUSEDSIGNAL */
     input  gen_t                    alloc_gen_i,
     input  lane_mask_t              alloc_mis_i,   // misaligned lanes of the first pass
-    output logic                    slot_free_o,
+    output logic       [FREE_W-1:0] free_o,        // free slots
     output logic       [SLOT_W-1:0] slot_idx_o,
 
     // LANE ACCEPTED BY THE L1D
@@ -86,8 +87,8 @@ module sct_lsu_atom
   logic       [SLOT_W-1:0] wb_slot;
 
   always_comb begin
-    slot_free_o = !(&valid_q);
-    slot_idx_o  = '0;
+    free_o = FREE_W'($countones(~valid_q));
+    slot_idx_o = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (!valid_q[s]) slot_idx_o = SLOT_W'(s);
     end

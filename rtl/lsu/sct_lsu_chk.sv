@@ -3,8 +3,10 @@ module sct_lsu_chk
   import sct_cfg_pkg::*;
   import sct_pkg::*;
   import sct_mem_pkg::*;
+  import sct_lsu_pkg::*;
 #(
-    parameter int unsigned LIT_ENTRIES = LOAD_ENTRIES
+    parameter int unsigned LIT_ENTRIES = LOAD_ENTRIES,
+    parameter int unsigned UNIT_W      = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,6 +37,10 @@ module sct_lsu_chk
     input logic      [NUM_WARPS-1:0] wt_hold,
     input logic      [NUM_WARPS-1:0] wt_hold_set,
     input logic      [   HELD_W-1:0] wt_held_count,
+    input logic                      port_holder,
+    input logic      [NUM_WARPS-1:0] port_hold,
+    input logic      [NUM_WARPS-1:0] port_hold_set,
+    input logic      [   HELD_W-1:0] port_held_count,
     input logic                      req_refuse,
     input wait_res_e                 req_res,
     input logic      [NUM_WARPS-1:0] order_drop,
@@ -70,11 +76,25 @@ module sct_lsu_chk
     // ADDRESS STAGE
     input logic       addr_valid,
     input logic       addr_replay,
+    input logic       addr_atomic,
+    input logic       addr_take,
+    input logic       check_free,   // the check stage takes an instruction
     input lane_mask_t addr_mis,
     input lane_mask_t addr_range,
 
+    // UNITS OF THE LSU
+    input logic [NUM_WARPS-1:0] unit_hold[LSU_UNITS],
+    input logic [NUM_WARPS-1:0] unit_hold_set[LSU_UNITS],
+    input logic [HELD_W-1:0] unit_held_count[LSU_UNITS],
+    input logic [UNIT_W-1:0] unit_free[LSU_UNITS],
+    input logic check_shared,  // a shared instruction is due its step
+    input logic check_move,  // the check stage moves an instruction
+    input logic refuse,  // refused in the request stage
+    input wait_res_e refuse_res,
+
     // SHARED HAND-OVER AND RESULT
     input logic       smem_free,
+    input logic       smem_spare,
     input logic       smem_wb_valid,
     input logic       smem_wb_gnt,
     input lane_mask_t smem_wb_mask,
@@ -187,6 +207,9 @@ module sct_lsu_chk
   a_wt_held_count :
   assert property (32'(wt_held_count) == $countones(wt_hold))
   else $error("tracker held count %0d with %0d holds", wt_held_count, $countones(wt_hold));
+  a_port_held_count :
+  assert property (32'(port_held_count) == $countones(port_hold))
+  else $error("atomic queue held count %0d with %0d holds", port_held_count, $countones(port_hold));
 
   // WAKE-UP BOUND
   // Units freed while a warp waits go to the waiters older than it, at most NUM_WARPS - 1, so a
@@ -218,32 +241,115 @@ module sct_lsu_chk
   assert property (!wake_late)
   else $error("a waiter was not woken within %0d units of its resource", NUM_WARPS);
 
-  // No fresh store takes the tracker entry that woke a waiter.
+  // HELD ENTRIES OF THE L1D
+  // No fresh request takes the tracker or atomic queue entry that woke a waiter.
   a_wt_wake_kept :
   assert property (!(wt_holder && req_valid && req_ready && req_refuse && (req_res == WAIT_WTRACK)))
   else $error("a woken store was refused again for the write tracker");
+  a_port_wake_kept :
+  assert property (!(port_holder && req_valid && req_ready && req_refuse && (req_res == WAIT_PORT)))
+  else $error("a woken atomic was refused again for the atomic queue");
 
-  // A tracker hold covers the first line of its replay only.
-  logic     [NUM_WARPS-1:0] wt_used_q;
-  mem_seq_t                 wt_used_seq_q[NUM_WARPS];
+  // A tracker or atomic queue hold covers the first request of its replay only.
+  localparam int unsigned ENTRY_HOLDS = 2;
 
-  logic wt_used;
+  logic [ENTRY_HOLDS-1:0] entry_holder;
+  logic [NUM_WARPS-1:0] entry_hold_set[ENTRY_HOLDS];
+  logic [ENTRY_HOLDS-1:0] entry_second;  // a held request after the first
 
-  assign wt_used = wt_holder && req_valid && req_ready;
+  assign entry_holder      = {port_holder, wt_holder};
+  assign entry_hold_set[0] = wt_hold_set;
+  assign entry_hold_set[1] = port_hold_set;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) wt_used_q <= '0;
-    else wt_used_q <= (wt_used_q | (wt_used ? (NUM_WARPS'(1) << wait_warp) : '0)) & ~wt_hold_set;
-  end
+  for (genvar h = 0; h < ENTRY_HOLDS; h++) begin : g_entry
+    logic     [NUM_WARPS-1:0] used_q;
+    mem_seq_t                 used_seq_q[NUM_WARPS];
+    logic                     used;
 
-  always_ff @(posedge clk_i) begin
-    if (wt_used) wt_used_seq_q[wait_warp] <= req_seq;
+    assign used = entry_holder[h] && req_valid && req_ready;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) used_q <= '0;
+      else used_q <= (used_q | (used ? (NUM_WARPS'(1) << wait_warp) : '0)) & ~entry_hold_set[h];
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (used) used_seq_q[wait_warp] <= req_seq;
+    end
+
+    assign entry_second[h] = entry_holder[h] && req_valid && used_q[wait_warp] &&
+        (req_seq == used_seq_q[wait_warp]);
   end
 
   a_wt_hold_first_line :
-  assert property (!(wt_holder && req_valid && wt_used_q[wait_warp] &&
-                     (req_seq == wt_used_seq_q[wait_warp])))
+  assert property (!entry_second[0])
   else $error("a tracker hold covered a second line of its replay");
+  a_port_hold_first_lane :
+  assert property (!entry_second[1])
+  else $error("an atomic queue hold covered a second lane of its replay");
+
+  c_refuse_port :
+  cover property (req_valid && req_ready && req_refuse && (req_res == WAIT_PORT));
+
+  // UNITS OF THE LSU
+  // A fresh atomic never waits for a slot in the address stage, and a shared instruction never
+  // waits for shared memory in the check stage. Both are refused instead.
+  a_atomic_no_wait :
+  assert property (addr_valid && addr_atomic && check_free |-> addr_take)
+  else $error("an atomic waited in the address stage");
+  a_shared_no_wait :
+  assert property (check_shared |-> check_move)
+  else $error("a shared instruction waited in the check stage");
+
+  for (genvar u = 0; u < LSU_UNITS; u++) begin : g_unit
+    localparam wait_res_e RES = (u == UNIT_BANK) ? WAIT_BANK : WAIT_SLOT;
+
+    logic     [NUM_WARPS-1:0] woke_q;
+    mem_seq_t                 woke_seq_q[NUM_WARPS];
+
+    a_held_count :
+    assert property (32'(unit_held_count[u]) == $countones(unit_hold[u]))
+    else $error("unit %0d held count %0d with %0d holds", u, unit_held_count[u],
+                $countones(unit_hold[u]));
+
+    // A held unit stays free until the replay it is held for takes it.
+    a_held_free :
+    assert property (32'(unit_held_count[u]) <= 32'(unit_free[u]))
+    else $error("unit %0d has %0d holds and %0d free", u, unit_held_count[u], unit_free[u]);
+
+    // A woken instruction is remembered until its acceptance, its drop or a refusal for
+    // another reason, and is never refused again for the unit that woke it.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        woke_q <= '0;
+      end else begin
+        for (int w = 0; w < NUM_WARPS; w++) begin
+          if (unit_hold_set[u][w]) begin
+            woke_q[w] <= 1'b1;
+          end else if ((accept_valid && (accept_warp == warp_id_t'(w))) || order_drop[w] ||
+                       (refuse && (req_warp == warp_id_t'(w)) && (req_seq == woke_seq_q[w]))) begin
+            woke_q[w] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        if (unit_hold_set[u][w]) woke_seq_q[w] <= accepted_q[w];
+      end
+    end
+
+    a_wake_kept :
+    assert property (!(refuse && (refuse_res == RES) && woke_q[req_warp] &&
+                       (req_seq == woke_seq_q[req_warp])))
+    else $error("warp %0d was refused again for unit %0d after its wake", req_warp, u);
+
+    c_refused :
+    cover property (refuse && (refuse_res == RES));
+    c_held_taken :
+    cover property (woke_q != '0 && (accept_valid && woke_q[accept_warp]));
+  end
 
   // LINE HOLDS OF THE L1D
   // A store or atomic refused for order holds its line, and the L1D ends the hold at the next
@@ -283,7 +389,7 @@ module sct_lsu_chk
 
   // SHARED HAND-OVER
   a_smem_start_free :
-  assert property (smem_start |-> smem_free);
+  assert property (smem_start |-> smem_free || smem_spare);
   a_smem_start_lanes :
   assert property (smem_start |-> smem_lanes != '0);
 
@@ -319,8 +425,8 @@ module sct_lsu_chk
   ));
 
   // SHARED RESULTS IN HAND-OVER ORDER
-  // Four instructions at most are held: waiting, round, gather or data stage, and result.
-  localparam int unsigned SMEM_HELD = 4;
+  // Five instructions at most are held: waiting, spare, round, gather or data stage, and result.
+  localparam int unsigned SMEM_HELD = 5;
 
   warp_id_t smem_order_warp_q[SMEM_HELD];
   word_t    smem_order_pc_q  [SMEM_HELD];
@@ -510,7 +616,9 @@ module sct_lsu_chk
 
 endmodule
 
-bind sct_lsu sct_lsu_chk u_chk (
+bind sct_lsu sct_lsu_chk #(
+    .UNIT_W(UNIT_W)
+) u_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .req_valid       (dmem.req_valid),
@@ -529,11 +637,15 @@ bind sct_lsu sct_lsu_chk u_chk (
     .freed           (u_order.freed),
     .wait_arrive     (u_order.res_ref),
     .wait_warp       (q_inst_q.warp),
-    .wait_arrive_res (dmem.req_res),
+    .wait_arrive_res (refuse_res),
     .wt_holder       (dmem.req_wt_held),
     .wt_hold         (u_order.wt_hold_q),
     .wt_held_count   (u_order.wt_held_count_q),
     .wt_hold_set     (u_order.wt_hold_set),
+    .port_holder     (dmem.req_port_held),
+    .port_hold       (u_order.port_hold_q),
+    .port_hold_set   (u_order.port_hold_set),
+    .port_held_count (u_order.port_held_count_q),
     .req_refuse      (dmem.req_refuse),
     .req_res         (dmem.req_res),
     .order_drop      (dmem.order_drop),
@@ -561,9 +673,21 @@ bind sct_lsu sct_lsu_chk u_chk (
     .lit_final_idx   (u_load.r1_lit_q),
     .addr_valid      (addr_valid_q),
     .addr_replay     (addr_inst_q.replay && !chk_recheck),
+    .addr_atomic     (addr_class == OP_GATOM),
+    .addr_take       (addr_take),
+    .check_free      (c_free),
+    .unit_hold       (u_order.unit_hold_q),
+    .unit_hold_set   (u_order.unit_hold_set),
+    .unit_held_count (u_order.unit_count_q),
+    .unit_free       (unit_free),
+    .check_shared    (c_valid_q && (c_class_q == OP_SHARED) && c_local_q && q_free),
+    .check_move      (q_load),
+    .refuse          (q_ref),
+    .refuse_res      (refuse_res),
     .addr_mis        (addr_mis),
     .addr_range      (addr_range),
     .smem_free       (smem_free),
+    .smem_spare      (smem_spare),
     .smem_wb_valid   (smem_wb_valid),
     .smem_wb_gnt     (smem_wb_gnt),
     .smem_wb_mask    (smem_wb.mask),

@@ -30,13 +30,14 @@ module sct_lsu_line
     // STAGE LOAD
     input  logic       load_i,
     input  q_kind_e    load_kind_i,
+    input  wait_res_e  load_res_i,    // the reason of a refusal before anything is recorded
     input  logic       load_final_i,  // no lanes remain behind this move
     input  lane_mask_t load_lanes_i,
     input  dmem_tag_t  tag_i,         // free line tag for a load
     output lane_mask_t line_lanes_o,  // remaining lanes on the lead lane's line
 
     // STAGED REQUEST
-    input  logic                     order_ok_i,     // the warp's oldest unaccepted instruction
+    input  logic                     order_ok_i,      // the warp's oldest unaccepted instruction
     output logic                     free_o,
     output q_kind_e                  kind_o,
     output logic                     final_o,
@@ -49,10 +50,12 @@ module sct_lsu_line
     output logic       [ASLOT_W-1:0] slot_o,
     output logic                     line_req_o,
     output logic                     line_go_o,
-    output logic                     behind_o,
     output logic                     refuse_o,
-    output logic                     take_o,         // the L1D accepts the line
-    output logic                     accept_final_o, // the instruction's last lanes are accepted
+    output wait_res_e                refuse_res_o,
+    output logic                     local_refuse_o,  // refused before anything is recorded
+    output wait_res_e                local_res_o,
+    output logic                     take_o,          // the L1D accepts the line
+    output logic                     accept_final_o,  // the instruction's last lanes are accepted
 
     // LOCAL RETIREMENT
     input  warp_id_t                   drop_warp_i,    // dropped local step
@@ -128,6 +131,7 @@ module sct_lsu_line
   logic                        q_valid_q;
   logic                        q_valid_d;
   q_kind_e                     q_kind_q;
+  wait_res_e                   q_res_q;
   logic                        q_final_q;
   dmem_kind_e                  q_dkind_q;
   lsu_inst_t                   q_inst_q;
@@ -150,15 +154,16 @@ module sct_lsu_line
   logic                        q_ref;
   logic                        q_line_req;
   logic                        q_line_go;
-  logic                        q_behind;
+  logic                        q_local_ref;
 
   // REQUEST OUTCOME
   assign q_line_req = q_valid_q && (q_kind_q == Q_LINE);
   assign q_line_go = q_line_req && order_ok_i;
-  assign q_behind = (q_line_req && !order_ok_i) || (q_valid_q && (q_kind_q == Q_BEHIND));
+  assign q_local_ref = q_valid_q && (q_kind_q == Q_REFUSE);
   assign q_adv = q_valid_q && ((q_kind_q == Q_LINE) ? (!order_ok_i || dmem.req_ready) :
       (q_kind_q != Q_RETIRE));
-  assign q_ref = q_behind || (q_line_go && dmem.req_ready && dmem.req_refuse);
+  assign q_ref = q_local_ref || (q_line_req && !order_ok_i) ||
+      (q_line_go && dmem.req_ready && dmem.req_refuse);
   assign q_acc = q_adv && !q_ref;
   assign q_valid_d = load_i || (q_valid_q && !q_adv);
   assign q_retire_req = q_valid_q && (q_kind_q == Q_RETIRE);
@@ -168,11 +173,13 @@ module sct_lsu_line
     if (!rst_ni) begin
       q_valid_q <= 1'b0;
       q_kind_q  <= Q_LINE;
+      q_res_q   <= WAIT_BEHIND;
       q_final_q <= 1'b0;
     end else begin
       q_valid_q <= q_valid_d;
       if (load_i) begin
         q_kind_q  <= load_kind_i;
+        q_res_q   <= load_res_i;
         q_final_q <= load_final_i;
       end else if (q_retire_gnt) begin
         // A retirement is accepted in the cycle after its final writeback is granted, so the
@@ -193,7 +200,7 @@ module sct_lsu_line
       q_line_q <= lead_line;
       // A retirement carries the failed lanes, a refused local step every lane.
       q_lanes_q <= (load_kind_i == Q_RETIRE) ? trap_lanes_i :
-          (load_kind_i == Q_BEHIND) ? check_inst_i.mask : load_lanes_i;
+          (load_kind_i == Q_REFUSE) ? check_inst_i.mask : load_lanes_i;
       q_cause_q <= trap_cause_i;
       q_tag_q <= (check_class_i == OP_GATOM) ? dmem_tag_t'(check_slot_i) : tag_i;
       q_word_q <= check_addr_i[lead][LINE_OFF_W-1:2];
@@ -285,8 +292,10 @@ module sct_lsu_line
   assign slot_o         = q_slot_q;
   assign line_req_o     = q_line_req;
   assign line_go_o      = q_line_go;
-  assign behind_o       = q_behind;
   assign refuse_o       = q_ref;
+  assign refuse_res_o   = q_local_ref ? q_res_q : order_ok_i ? dmem.req_res : WAIT_BEHIND;
+  assign local_refuse_o = q_local_ref;
+  assign local_res_o    = q_res_q;
   assign take_o         = q_line_go && dmem.req_ready && !dmem.req_refuse;
   assign accept_final_o = q_acc && q_final_q;
   assign retire_req_o   = q_retire_req;

@@ -1,9 +1,12 @@
-// Memory order of the LSU, and the wake-ups and held allocations of its waiters on the L1D.
+// Memory order of the LSU, and the wake-ups and held units of its waiters.
 module sct_lsu_order
   import sct_cfg_pkg::*;
   import sct_pkg::*;
   import sct_mem_pkg::*;
-(
+  import sct_lsu_pkg::*;
+#(
+    parameter int unsigned UNIT_W = 3
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     init_valid_i,
@@ -22,11 +25,21 @@ module sct_lsu_order
     input  warp_id_t   req_warp_i,
     input  mem_seq_t   req_seq_i,
     input  dmem_kind_e req_kind_i,
-    input  logic       req_go_i,    // offered to the L1D
+    input  logic       req_go_i,        // offered to the L1D
     input  logic       refuse_i,
-    input  logic       behind_i,    // refused behind an older instruction
-    input  logic       accept_i,    // the instruction's last lanes are accepted
+    input  wait_res_e  refuse_res_i,
+    input  logic       local_refuse_i,  // refused before anything of it is recorded
+    input  wait_res_e  local_res_i,
+    input  logic       accept_i,        // the instruction's last lanes are accepted
     output logic       order_ok_o,
+
+    // UNITS OF THE LSU
+    input  logic     [UNIT_W-1:0] unit_free_i[LSU_UNITS],
+    input  warp_id_t              unit_warp_i[LSU_UNITS],  // instruction that can take a unit
+    input  mem_seq_t              unit_seq_i [LSU_UNITS],
+    input  logic                  unit_step_i[LSU_UNITS],  // it takes its local step
+    output logic                  unit_held_o[LSU_UNITS],  // a unit is held for it
+    output logic                  unit_room_o[LSU_UNITS],  // a fresh one may take a unit
 
     output logic [NUM_WARPS-1:0] wake_o,
 
@@ -48,10 +61,11 @@ module sct_lsu_order
   assign order_ok_o = (req_seq_i == next_q[req_warp_i]);
 
   // WAKE-UP
-  // Only the oldest instruction of a warp waits on an L1D resource, so there is one waiter per
-  // warp. Each cycle the oldest waiters on a resource are woken, as many as the L1D freed
-  // entries of it and the woken replays gave back, and a refusal of this cycle takes part as
-  // the youngest waiter. A waiter dropped in this cycle takes no wake.
+  // Only the oldest instruction of a warp waits on a resource, so there is one waiter per warp.
+  // Each cycle the oldest waiters on a resource of the L1D are woken, as many as the L1D freed
+  // entries of it and the woken replays gave back, and those on a unit of the LSU as many as
+  // its free units beyond the held ones. A refusal of this cycle takes part as the youngest
+  // waiter. A waiter dropped in this cycle takes no wake.
   localparam int unsigned RANK_W = $clog2(NUM_WARPS + 1);
 
   logic                                  res_ref;
@@ -65,11 +79,12 @@ module sct_lsu_order
   logic                                  arrive_woken;
   logic       [NUM_WAIT_RES-1:0]         arrive_woken_of;  // a refusal for each resource
   logic       [NUM_WARPS-1:0]            wake_q;
+  logic       [   UNIT_W-1:0]            unit_spare   [LSU_UNITS];  // free units beyond the held
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [NUM_WARPS-1:0]            wait_grant;  // the order alone is used
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign res_ref = refuse_i && !behind_i;
+  assign res_ref = refuse_i && (refuse_res_i != WAIT_BEHIND);
 
   sct_sched_age #(
       .SLOTS(NUM_WARPS)
@@ -98,10 +113,26 @@ module sct_lsu_order
     return count;
   endfunction
 
+  function automatic logic [NUM_WARPS-1:0] waits_on(input wait_res_e res_of[NUM_WARPS],
+                                                    input wait_res_e res);
+    logic [NUM_WARPS-1:0] warps;
+    for (int w = 0; w < NUM_WARPS; w++) warps[w] = (res_of[w] == res);
+    return warps;
+  endfunction
+
+  function automatic wait_res_e unit_res(input int unsigned unit);
+    return (unit == UNIT_BANK) ? WAIT_BANK : WAIT_SLOT;
+  endfunction
+
+  function automatic logic is_unit(input wait_res_e res);
+    return (res == WAIT_BANK) || (res == WAIT_SLOT);
+  endfunction
+
   assign waiting = wait_q & ~drop_warp_i;
 
   always_comb begin
     for (int r = 0; r < NUM_WAIT_RES; r++) freed[r] = dmem.wake_count[r] + returned_q[r];
+    for (int u = 0; u < LSU_UNITS; u++) freed[unit_res(u)] = WAKE_W'(unit_spare[u]);
   end
 
   // A waiter's rank is the count of older waiters on its resource.
@@ -120,7 +151,7 @@ module sct_lsu_order
     end
     arrive_woken = 1'b0;
     for (int r = 0; r < NUM_WAIT_RES; r++) begin
-      if (dmem.req_res == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
+      if (refuse_res_i == wait_res_e'(r)) arrive_woken = arrive_woken_of[r];
     end
   end
 
@@ -143,13 +174,14 @@ module sct_lsu_order
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_ref) wait_res_q[req_warp_i] <= dmem.req_res;
+    if (res_ref) wait_res_q[req_warp_i] <= refuse_res_i;
   end
 
   // WAKES GIVEN BACK
   // A woken replay that is dropped, or whose request is decided without taking an entry of the
-  // resource it was woken for, gives its wake back to the next waiter. Without this an abort,
-  // or a refusal for another reason, would leave the other waiters with no free to wake them.
+  // L1D resource it was woken for, gives its wake back to the next waiter. Without this an
+  // abort, or a refusal for another reason, would leave the other waiters with no free to wake
+  // them. The units of the LSU are counted from their state, so they need no wake given back.
   logic      [NUM_WARPS-1:0] woke_q;
   wait_res_e                 woke_res_q[NUM_WARPS];
   mem_seq_t                  woke_seq_q[NUM_WARPS];
@@ -162,6 +194,7 @@ module sct_lsu_order
     case (woke_res_q[req_warp_i])
       WAIT_MSHR:   req_took = !dmem.req_refuse && dmem.req_alloc;
       WAIT_WTRACK: req_took = !dmem.req_refuse && (req_kind_i == DMEM_STORE);
+      WAIT_PORT:   req_took = !dmem.req_refuse && (req_kind_i == DMEM_ATOMIC);
       default:     req_took = 1'b1;
     endcase
   end
@@ -171,11 +204,11 @@ module sct_lsu_order
       logic decided;
       decided = req_go_i && dmem.req_ready && (req_warp_i == warp_id_t'(w)) &&
           (req_seq_i == woke_seq_q[w]);
-      woke_set[w] = woken[w] && !drop_warp_i[w];
+      woke_set[w] = woken[w] && !drop_warp_i[w] && !is_unit(wait_res_q[w]);
       woke_end[w] = woke_q[w] && (decided || drop_entry_i[w][mem_slot_of(woke_seq_q[w])]);
       give_back[w] = woke_end[w] && !(decided && req_took);
     end
-    if (res_ref && arrive_woken) woke_set[req_warp_i] = 1'b1;
+    if (res_ref && arrive_woken && !is_unit(refuse_res_i)) woke_set[req_warp_i] = 1'b1;
     if (init_valid_i) begin
       woke_set[init_warp_i]  = 1'b0;
       woke_end[init_warp_i]  = woke_q[init_warp_i];
@@ -198,139 +231,168 @@ module sct_lsu_order
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < NUM_WARPS; w++) begin
       if (woke_set[w]) begin
-        woke_res_q[w] <= (res_ref && (req_warp_i == warp_id_t'(w))) ? dmem.req_res : wait_res_q[w];
+        woke_res_q[w] <= (res_ref && (req_warp_i == warp_id_t'(w))) ? refuse_res_i : wait_res_q[w];
         woke_seq_q[w] <= next_q[w];
       end
     end
   end
 
-  // HELD ALLOCATIONS
-  // A woken miss waiter holds an allocation until its replay's request is decided, so a fresh
-  // miss cannot take the entry that woke it. The L1D counts the entries freed in the previous
-  // cycle as held too, because they are handed out only now.
-  logic     [NUM_WARPS-1:0] hold_q;
-  mem_seq_t                 hold_seq_q   [NUM_WARPS];
-  logic     [NUM_WARPS-1:0] hold_wake;    // woken for a freed unit
-  logic     [NUM_WARPS-1:0] hold_drop;    // dropped or launched
-  logic                     hold_arrive;  // a refusal woken in its own cycle
-  logic                     hold_decided;  // the held request is decided
-  logic     [NUM_WARPS-1:0] hold_set;
-  logic     [NUM_WARPS-1:0] hold_end;
-  logic     [ HELD_W-1:0]   held_count_q;
-  logic     [ HELD_W-1:0]   held_base;
+  // HELD UNITS OF THE L1D
+  // A woken waiter holds a unit until the first request of its replay is decided, so a fresh
+  // request cannot take the unit that woke it. The L1D counts the units freed in the previous
+  // cycle as held too, because they are handed out only now, and a wake given back stays
+  // counted until the next waiter holds it.
+  logic                    req_decided;
+  logic [   NUM_WARPS-1:0] hold_wake         [NUM_WAIT_RES];
+  logic [NUM_WAIT_RES-1:0] hold_arrive_of;
+  logic [      HELD_W-1:0] held_count_q;
+  logic [      HELD_W-1:0] wt_held_count_q;
+  logic [      HELD_W-1:0] port_held_count_q;
+  logic                    mshr_held;
+  logic                    wt_held;
+  logic                    port_held;
+  // The hold flags are read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   NUM_WARPS-1:0] hold_q;
+  logic [   NUM_WARPS-1:0] hold_set;
+  logic [   NUM_WARPS-1:0] wt_hold_q;
+  logic [   NUM_WARPS-1:0] wt_hold_set;
+  logic [   NUM_WARPS-1:0] port_hold_q;
+  logic [   NUM_WARPS-1:0] port_hold_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_decided = req_go_i && dmem.req_ready;
 
   always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_MSHR) && !drop_warp_i[w];
-      hold_drop[w] = hold_q[w] && drop_warp_i[w];
-    end
-    if (init_valid_i) begin
-      hold_wake[init_warp_i] = 1'b0;
-      hold_drop[init_warp_i] = hold_q[init_warp_i];
+    for (int r = 0; r < NUM_WAIT_RES; r++) begin
+      for (int w = 0; w < NUM_WARPS; w++) begin
+        hold_wake[r][w] = woken[w] && (wait_res_q[w] == wait_res_e'(r));
+      end
+      hold_arrive_of[r] = res_ref && arrive_woken && (refuse_res_i == wait_res_e'(r));
     end
   end
 
-  assign hold_decided = req_go_i && dmem.req_ready && hold_q[req_warp_i] &&
-      (req_seq_i == hold_seq_q[req_warp_i]) && !hold_drop[req_warp_i];
-  assign hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_MSHR) &&
-      !hold_wake[req_warp_i] &&
-      !(init_valid_i && (init_warp_i == req_warp_i));
+  sct_lsu_hold u_mshr_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_valid_i (init_valid_i),
+      .init_warp_i  (init_warp_i),
+      .drop_warp_i  (drop_warp_i),
+      .oldest_i     (next_q),
+      .wake_i       (hold_wake[WAIT_MSHR]),
+      .arrive_i     (hold_arrive_of[WAIT_MSHR]),
+      .arrive_warp_i(req_warp_i),
+      .req_warp_i   (req_warp_i),
+      .req_seq_i    (req_seq_i),
+      .decide_i     (req_decided),
+      .held_o       (mshr_held),
+      .hold_o       (hold_q),
+      .set_o        (hold_set),
+      .count_o      (held_count_q)
+  );
 
-  always_comb begin
-    hold_set = hold_wake;
-    hold_end = hold_drop;
-    if (hold_arrive) hold_set[req_warp_i] = 1'b1;
-    if (hold_decided) hold_end[req_warp_i] = 1'b1;
+  sct_lsu_hold u_wt_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_valid_i (init_valid_i),
+      .init_warp_i  (init_warp_i),
+      .drop_warp_i  (drop_warp_i),
+      .oldest_i     (next_q),
+      .wake_i       (hold_wake[WAIT_WTRACK]),
+      .arrive_i     (hold_arrive_of[WAIT_WTRACK]),
+      .arrive_warp_i(req_warp_i),
+      .req_warp_i   (req_warp_i),
+      .req_seq_i    (req_seq_i),
+      .decide_i     (req_decided),
+      .held_o       (wt_held),
+      .hold_o       (wt_hold_q),
+      .set_o        (wt_hold_set),
+      .count_o      (wt_held_count_q)
+  );
+
+  sct_lsu_hold u_port_hold (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_valid_i (init_valid_i),
+      .init_warp_i  (init_warp_i),
+      .drop_warp_i  (drop_warp_i),
+      .oldest_i     (next_q),
+      .wake_i       (hold_wake[WAIT_PORT]),
+      .arrive_i     (hold_arrive_of[WAIT_PORT]),
+      .arrive_warp_i(req_warp_i),
+      .req_warp_i   (req_warp_i),
+      .req_seq_i    (req_seq_i),
+      .decide_i     (req_decided),
+      .held_o       (port_held),
+      .hold_o       (port_hold_q),
+      .set_o        (port_hold_set),
+      .count_o      (port_held_count_q)
+  );
+
+  assign dmem.req_held        = mshr_held;
+  assign dmem.held_count      = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
+  assign dmem.req_wt_held     = wt_held;
+  assign dmem.wt_held_count   = wt_held_count_q + HELD_W'(returned_q[WAIT_WTRACK]);
+  assign dmem.req_port_held   = port_held;
+  assign dmem.port_held_count = port_held_count_q + HELD_W'(returned_q[WAIT_PORT]);
+
+  // HELD UNITS OF THE LSU
+  // The spare register of shared memory and the atomic slots are handed out here. The oldest
+  // waiters are woken while free units exceed the held ones, so a hold that ends without
+  // taking its unit gives nothing back.
+  logic [   HELD_W-1:0] unit_count_q  [LSU_UNITS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_WARPS-1:0] unit_hold_q   [LSU_UNITS];
+  logic [NUM_WARPS-1:0] unit_hold_set [LSU_UNITS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar u = 0; u < LSU_UNITS; u++) begin : g_unit
+    localparam wait_res_e RES = unit_res(u);
+
+    sct_lsu_hold u_hold (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .init_valid_i (init_valid_i),
+        .init_warp_i  (init_warp_i),
+        .drop_warp_i  (drop_warp_i),
+        .oldest_i     (next_q),
+        .wake_i       (hold_wake[RES]),
+        .arrive_i     (hold_arrive_of[RES]),
+        .arrive_warp_i(req_warp_i),
+        .req_warp_i   (unit_warp_i[u]),
+        .req_seq_i    (unit_seq_i[u]),
+        .decide_i     (unit_step_i[u]),
+        .held_o       (unit_held_o[u]),
+        .hold_o       (unit_hold_q[u]),
+        .set_o        (unit_hold_set[u]),
+        .count_o      (unit_count_q[u])
+    );
+
+    assign unit_spare[u] = (UNIT_W'(unit_count_q[u]) < unit_free_i[u]) ?
+        unit_free_i[u] - UNIT_W'(unit_count_q[u]) : '0;
   end
 
-  // Only the request in the staging register can start or end a hold on the L1D's decision of
-  // this cycle. The count is summed without it, and the decision selects one step up or down.
-  assign held_base = held_count_q - HELD_W'($countones(hold_drop)) + HELD_W'($countones(hold_wake));
+  // A fresh instruction takes a unit only when no waiter on it is left unwoken and the free
+  // units exceed the held ones and the refusal of this cycle. Both come from registers, so no
+  // count of waiters reaches the stage that takes the unit. The decision is strict in a cycle
+  // that wakes older waiters with units to spare, which only costs the fresh one a replay.
+  logic [LSU_UNITS-1:0] unit_open_q;  // no waiter was left unwoken in the previous cycle
+  logic [LSU_UNITS-1:0] unit_open_d;
+  logic [LSU_UNITS-1:0] unit_arrive;  // refused for the unit in this cycle
+
+  for (genvar u = 0; u < LSU_UNITS; u++) begin : g_room
+    localparam wait_res_e RES = unit_res(u);
+
+    assign unit_arrive[u] = local_refuse_i && (local_res_i == RES);
+    assign unit_room_o[u] = unit_open_q[u] && (unit_spare[u] > UNIT_W'(unit_arrive[u]));
+    assign unit_open_d[u] = ((waiting & ~woken & waits_on(wait_res_q, RES)) == '0) &&
+        !(res_ref && !arrive_woken && (refuse_res_i == RES));
+  end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      hold_q       <= '0;
-      held_count_q <= '0;
-    end else begin
-      hold_q <= (hold_q & ~hold_end) | hold_set;
-      if (hold_arrive && !hold_decided) held_count_q <= held_base + HELD_W'(1);
-      else if (hold_decided && !hold_arrive) held_count_q <= held_base - HELD_W'(1);
-      else held_count_q <= held_base;
-    end
+    if (!rst_ni) unit_open_q <= '1;
+    else unit_open_q <= unit_open_d;
   end
-
-  // A waiter's number is that of its warp's oldest instruction.
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (hold_set[w]) hold_seq_q[w] <= next_q[w];
-    end
-  end
-
-  assign dmem.req_held   = hold_q[req_warp_i] && (req_seq_i == hold_seq_q[req_warp_i]);
-  // An allocation given back stays reserved until the next waiter holds it.
-  assign dmem.held_count = held_count_q + HELD_W'(returned_q[WAIT_MSHR]);
-
-  // HELD TRACKER ENTRIES
-  // A woken store holds a tracker entry until the first request of its replay is decided, so
-  // the hold covers the first line only and a second line of the store is a fresh request.
-  logic     [NUM_WARPS-1:0] wt_hold_q;
-  mem_seq_t                 wt_hold_seq_q   [NUM_WARPS];
-  logic     [NUM_WARPS-1:0] wt_hold_wake;
-  logic     [NUM_WARPS-1:0] wt_hold_drop;
-  logic                     wt_hold_arrive;
-  logic                     wt_hold_decided;
-  logic     [NUM_WARPS-1:0] wt_hold_set;
-  logic     [NUM_WARPS-1:0] wt_hold_end;
-  logic     [ HELD_W-1:0]   wt_held_count_q;
-  logic     [ HELD_W-1:0]   wt_held_base;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      wt_hold_wake[w] = woken[w] && (wait_res_q[w] == WAIT_WTRACK) && !drop_warp_i[w];
-      wt_hold_drop[w] = wt_hold_q[w] && drop_warp_i[w];
-    end
-    if (init_valid_i) begin
-      wt_hold_wake[init_warp_i] = 1'b0;
-      wt_hold_drop[init_warp_i] = wt_hold_q[init_warp_i];
-    end
-  end
-
-  assign wt_hold_decided = req_go_i && dmem.req_ready && wt_hold_q[req_warp_i] &&
-      (req_seq_i == wt_hold_seq_q[req_warp_i]) && !wt_hold_drop[req_warp_i];
-  assign wt_hold_arrive = res_ref && arrive_woken && (dmem.req_res == WAIT_WTRACK) &&
-      !wt_hold_wake[req_warp_i] &&
-      !(init_valid_i && (init_warp_i == req_warp_i));
-
-  always_comb begin
-    wt_hold_set = wt_hold_wake;
-    wt_hold_end = wt_hold_drop;
-    if (wt_hold_arrive) wt_hold_set[req_warp_i] = 1'b1;
-    if (wt_hold_decided) wt_hold_end[req_warp_i] = 1'b1;
-  end
-
-  assign wt_held_base = wt_held_count_q - HELD_W'($countones(wt_hold_drop)) +
-      HELD_W'($countones(wt_hold_wake));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wt_hold_q       <= '0;
-      wt_held_count_q <= '0;
-    end else begin
-      wt_hold_q <= (wt_hold_q & ~wt_hold_end) | wt_hold_set;
-      if (wt_hold_arrive && !wt_hold_decided) wt_held_count_q <= wt_held_base + HELD_W'(1);
-      else if (wt_hold_decided && !wt_hold_arrive) wt_held_count_q <= wt_held_base - HELD_W'(1);
-      else wt_held_count_q <= wt_held_base;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NUM_WARPS; w++) begin
-      if (wt_hold_set[w]) wt_hold_seq_q[w] <= next_q[w];
-    end
-  end
-
-  assign dmem.req_wt_held   = wt_hold_q[req_warp_i] && (req_seq_i == wt_hold_seq_q[req_warp_i]);
-  assign dmem.wt_held_count = wt_held_count_q + HELD_W'(returned_q[WAIT_WTRACK]);
 
   // OLDEST UNACCEPTED NUMBER
   always_ff @(posedge clk_i) begin

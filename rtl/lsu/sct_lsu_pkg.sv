@@ -13,7 +13,12 @@ package sct_lsu_pkg;
     Q_LINE   = 2'd0,
     Q_ACCEPT = 2'd1,  // handed to shared memory or the fence queue, or retired
     Q_RETIRE = 2'd2,  // every lane trapped
-    Q_BEHIND = 2'd3   // a local step refused behind an older instruction
+    Q_REFUSE = 2'd3   // refused before anything of it is recorded
   } q_kind_e;
+
+  // UNITS OF THE LSU
+  localparam int unsigned LSU_UNITS = 2;
+  localparam int unsigned UNIT_BANK = 0;  // shared memory
+  localparam int unsigned UNIT_SLOT = 1;  // atomic slots
 
 endpackage

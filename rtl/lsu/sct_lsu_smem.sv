@@ -10,6 +10,7 @@ module sct_lsu_smem
     input logic rst_ni,
 
     output logic       free_o,
+    output logic       spare_o,  // the spare register is empty
     input  logic       start_i,
     input  lsu_inst_t  inst_i,
     input  lane_mask_t lanes_i,
@@ -69,10 +70,19 @@ module sct_lsu_smem
     end
   end
 
-  // WAITING AND ROUND REGISTERS
+  // WAITING, SPARE AND ROUND REGISTERS
+  // The spare register queues behind the waiting register. The LSU keeps it for a replay woken
+  // for shared memory while one waits, so that the replay finds room however the fresh
+  // hand-overs have filled the waiting register.
   logic        wait_valid_q;
   head_t       wait_head_q;
   warp_lanes_t wait_lanes_q;
+  logic        spare_valid_q;
+  head_t       spare_head_q;
+  warp_lanes_t spare_lanes_q;
+  logic        push;
+  logic        push_wait;
+  logic        push_spare;
   logic        round_valid_q;
   head_t       round_head_q;
   warp_lanes_t round_lanes_q;
@@ -86,18 +96,25 @@ module sct_lsu_smem
   lane_mask_t  served;
 
   assign free_o     = !wait_valid_q;
+  assign spare_o    = !spare_valid_q;
   assign round_free = !round_valid_q || (issue && round_last);
   assign take_wait  = wait_valid_q && round_free;
   assign take_input = start_i && round_free && !wait_valid_q;
+  assign push       = start_i && !take_input;
+  assign push_wait  = push && (take_wait ? !spare_valid_q : !wait_valid_q);
+  assign push_spare = push && !push_wait;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wait_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
       round_valid_q <= 1'b0;
       pend_q        <= '0;
     end else begin
-      if (start_i && !take_input) wait_valid_q <= 1'b1;
+      if (push_wait || (take_wait && spare_valid_q)) wait_valid_q <= 1'b1;
       else if (take_wait) wait_valid_q <= 1'b0;
+      if (push_spare) spare_valid_q <= 1'b1;
+      else if (take_wait) spare_valid_q <= 1'b0;
       if (round_free) round_valid_q <= take_wait || take_input;
       if (take_wait) pend_q <= wait_head_q.lanes;
       else if (take_input) pend_q <= lanes_i;
@@ -106,9 +123,16 @@ module sct_lsu_smem
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i && !take_input) begin
+    if (push_wait) begin
       wait_head_q  <= in_head;
       wait_lanes_q <= in_lanes;
+    end else if (take_wait) begin
+      wait_head_q  <= spare_head_q;
+      wait_lanes_q <= spare_lanes_q;
+    end
+    if (push_spare) begin
+      spare_head_q  <= in_head;
+      spare_lanes_q <= in_lanes;
     end
     if (take_wait) begin
       round_head_q  <= wait_head_q;
@@ -480,7 +504,7 @@ module sct_lsu_smem
       busy_o  <= 1'b0;
     end else begin
       round_o <= round_any;
-      busy_o  <= wait_valid_q || round_valid_q || d_valid_q || gather_hold_q || res_valid_q;
+      busy_o  <= wait_valid_q || spare_valid_q || round_valid_q || d_valid_q || gather_hold_q || res_valid_q;
     end
   end
 
