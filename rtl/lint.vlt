@@ -31,7 +31,3 @@ lint_off -rule VARHIDDEN -file "*/fma/sct_fma_half.sv" -match "*'bf16'*"
 // The poison codeword is written by the register file and shared memory, which do not store
 // check bits yet; the SECDED checker reads it.
 lint_off -rule UNUSEDPARAM -file "*/ecc/sct_ecc_pkg.sv" -match "*ECC_POISON*"
-
-// The L1D does not yet read the atomic queue holds that the LSU drives.
-lint_off -rule UNUSEDSIGNAL -file "*/if/sct_dmem_if.sv" -match "*'req_port_held'*"
-lint_off -rule UNUSEDSIGNAL -file "*/if/sct_dmem_if.sv" -match "*'port_held_count'*"
