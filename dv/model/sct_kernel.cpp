@@ -154,6 +154,13 @@ bool load_kernel(const std::string& path, KernelImage& image, std::string& error
       case CFG_EXPECT_REPLAY: image.expect_replays.push_back(r); break;
       case CFG_EXPECT_APB: image.expect_apb.push_back(r); break;
       case CFG_EXPECT_YIELDS: image.expect_yields.push_back(r); break;
+      case CFG_SLOW_READ:
+        if (r.arg[1] <= r.arg[0] || r.arg[3] < r.arg[2]) {
+          error = "slow read record with an empty address or latency range";
+          return false;
+        }
+        image.slow_reads.push_back(r);
+        break;
       case CFG_SPIKE: image.spike_eligible = true; break;
       case CFG_FILL:
         for (uint32_t k = 0; k < r.arg[1] / 4; k++) image.memory.write32(r.arg[0] + 4 * k, fill_word(r.arg[2], k));

@@ -32,6 +32,7 @@ enum CfgType : uint32_t {
   CFG_PERF_SMEM = 19,
   CFG_PERF_MMA = 20,
   CFG_EXPECT_YIELDS = 21,
+  CFG_SLOW_READ = 22,
 };
 
 struct CfgRecord {
@@ -59,6 +60,7 @@ struct KernelImage {
   std::vector<CfgRecord> expect_replays;
   std::vector<CfgRecord> expect_apb;
   std::vector<CfgRecord> expect_yields;
+  std::vector<CfgRecord> slow_reads;
   bool spike_eligible = false;
   uint32_t entry = 0;
 };

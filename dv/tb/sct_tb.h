@@ -129,6 +129,12 @@ class AxiSlave {
     uint32_t resp;
     uint64_t ready;
   };
+  struct SlowRead {
+    uint32_t lo;
+    uint32_t hi;
+    uint32_t min;
+    uint32_t max;
+  };
   struct Poke {
     uint32_t line;
     uint32_t delay;
@@ -150,6 +156,7 @@ class AxiSlave {
   std::vector<AddrRange> read_errors_;
   std::vector<AddrRange> write_errors_;
   std::vector<Poke> pokes_;
+  std::vector<SlowRead> slow_reads_;  // lines answered after a latency of their own
   std::deque<Read> reads_;
   int current_ = -1;  // read whose beats are on R
   std::deque<Address> addresses_;

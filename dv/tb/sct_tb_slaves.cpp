@@ -65,6 +65,7 @@ AxiSlave::AxiSlave(Memory& memory, const Options& options, const KernelImage& im
   write_errors_ = image.write_errors;
   for (const CfgRecord& r : image.pokes)
     pokes_.push_back(Poke{r.arg[0] & ~127u, r.arg[1], r.arg[2], r.arg[3], r.arg[4] != 0, true, 0});
+  for (const CfgRecord& r : image.slow_reads) slow_reads_.push_back(SlowRead{r.arg[0], r.arg[1], r.arg[2], r.arg[3]});
 }
 
 void AxiSlave::reset() {
@@ -280,6 +281,16 @@ void AxiSlave::sample(const AxiPins& pins, uint64_t cycle, bool in_reset) {
     }
     read.accepted = cycle;
     read.ready = cycle + latency(options_.read_latency, read_serial_);
+    // The random draw is made only for a slow line, so the timing of kernels without one is unchanged.
+    for (const SlowRead& slow : slow_reads_) {
+      if (read.addr < slow.hi && read.addr + 128 > slow.lo) {
+        read.ready = cycle + slow.min + rng_() % (static_cast<uint64_t>(slow.max - slow.min) + 1);
+        if (options_.trace)
+          std::printf("%8llu slow  id %u addr %08x answered at %llu\n", static_cast<unsigned long long>(cycle),
+                      read.id, read.addr, static_cast<unsigned long long>(read.ready));
+        break;
+      }
+    }
     read.beat = 0;
     reads_.push_back(read);
     for (Poke& poke : pokes_) {
