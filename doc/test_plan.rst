@@ -965,6 +965,63 @@ the full testbench earlier on three of these faults (``a_write_clear_of_slots`` 
        woken release is refused a second time. With the line-hold checker bound, the full
        testbench stops earlier, in its random traffic, on ``a_order_hold_no_miss``
 
+Refusals at a slow refill, a busy atomic port and busy shared memory
+--------------------------------------------------------------------
+
+An atomic that meets a refill of one of its lines is refused for order and must be accepted once
+that refill is done. These kernels hold one refill back while several atomics wait on its line.
+The harness answers AXI reads of an address range after a latency of their own, drawn at random
+between a least and a greatest number of cycles for each AR (record ``sct_slow_read lo, hi, min,
+max`` of the kernel). Other reads keep the latency of the run options.
+
+The last two groups check the refusals for a busy resource. A kernel that expects them fails
+unless REPLAY_PORT or REPLAY_BANK reads at least 1 at the end. REPLAY_PORT counts atomic, LR and
+SC instructions (or lanes of them) refused because the atomic request queue of 16 lanes is full
+or all four atomic instruction slots of the LSU are busy. REPLAY_BANK counts shared instructions
+refused because an earlier one is still waiting for its rounds. Every result is compared with
+the reference model, and the kernels also check their final words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - One CTA of eight warps (R = 32). Thread (w, l) owns word 8 l + w of a 1 KB region, so
+       each line holds four lanes of every warp. Warp 0 loads its words after a barrier and
+       misses on all eight lines. The refill of line 5 is answered 300 to 2,300 cycles after its
+       AR and every other read 5 to 12 cycles after it. Warps 1 to 7 wait 2 to 17 loop turns and
+       run one ``amoadd.w`` each, which is refused at line 5. The atomic port is always ready
+       and answers in 1 to 8 cycles. Final words and old values are checked, and REPLAY_ORDER
+       must be non-zero
+     - ``atomic_slow_line``
+   * - As above with ``amoand.w x0``, with ``lr.w``, and with the atomic port ready 30% of
+       cycles and reads answered in 5 to 30 cycles
+     - ``atomic_slow_line_and``, ``atomic_slow_line_lr``, ``atomic_slow_line_held``
+   * - As above with four atomic warps (five warps, slow line 3)
+     - ``atomic_slow_line_four``
+   * - Warp w owns line w, warp 0 loads four words of every line and every refill of the region
+       is slow. The words that warp 0 shares with the atomics are racy for its load
+     - ``atomic_slow_lines``
+   * - 32 warps, so each of the 32 lines holds one lane of every warp, 31 atomic warps and line
+       21 slow (Large)
+     - ``atomic_slow_line_wide``
+   * - Every thread of eight (or five) warps runs three ``amoadd.w`` on its lane's word of one
+       shared line and one LR/SC increment of a word of its own. The atomic port is ready 8% of
+       cycles and answers 20 cycles after a request. Every SC must succeed
+     - ``atomic_port_busy``, ``atomic_port_busy_five``
+   * - Eight warps (14 on the Large build, both partitions) store and load shared words back to
+       back, lane l of warp w on word 32 l + w of two arrays, so every instruction is a 32-way
+       conflict on bank w. After a barrier each thread reads the next warp's words
+     - ``smem_bank_busy``, ``smem_bank_busy_large``
+
+On the present RTL only ``atomic_slow_line_four`` passes on both builds. Every other slow-line
+kernel hangs on both builds: the refused atomics are replayed after the slow refill's last beat,
+and then no AR, AW or atomic request follows and no completion is reported, so the watchdog ends
+the run 20,000 cycles later. In ``atomic_slow_line`` on the Small build (seed 1101) the lanes of
+four warps on lines 0 to 4 reach the atomic port before the refill returns. The port and bank
+kernels complete with correct results, but REPLAY_PORT and REPLAY_BANK read 0, so nothing is
+refused for a busy resource. These rows are in the known-issues list.
+
 Error correction
 ----------------
 

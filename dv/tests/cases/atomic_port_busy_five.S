@@ -1,0 +1,2 @@
+#define PORT_WARPS 5
+#include "atomic_port_busy.S"

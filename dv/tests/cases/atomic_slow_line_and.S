@@ -1,0 +1,2 @@
+#define SLOW_AND
+#include "atomic_slow_line.S"

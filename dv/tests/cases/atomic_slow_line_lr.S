@@ -1,0 +1,2 @@
+#define SLOW_LR
+#include "atomic_slow_line.S"
