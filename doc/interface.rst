@@ -1150,11 +1150,14 @@ takes each event one cycle after the event.
    * - 0x130
      - REPLAY_BANK
      - RO
-     - refused for a busy shared-memory bank
+     - shared-memory instructions refused because shared memory cannot take them (an earlier
+       shared instruction is already waiting for its rounds)
    * - 0x134
      - REPLAY_PORT
      - RO
-     - refused for a busy atomic port or LSU input
+     - global atomic, LR and SC instructions, or lanes of them, refused because the atomic
+       request queue of the core (16 lanes) is full or all four atomic instruction slots of the
+       LSU are busy
    * - 0x138, 0x13C
      - BANK_CONFLICT0, BANK_CONFLICT1
      - RO
