@@ -51,22 +51,31 @@ Clock and reset
 ---------------
 
 The core has one clock, ``clk_i`` (target 320 MHz), and one active-low reset input,
-``rst_ni``. The internal reset follows ``rst_ni`` low at once and is released synchronously,
-two clock edges after ``rst_ni`` rises. Every flop of the core resets synchronously from it, so
-the outputs take their reset values at the first clock edge after ``rst_ni`` falls and keep
-their old values until then. ``launch_ready_o`` and the APB outputs also depend on the inputs of
-their own port in the same cycle, so a descriptor or an APB access can be taken in the cycle it
-is first offered. While the internal reset is asserted:
+``rst_ni``. The reset must be driven synchronously to ``clk_i``, with the input timing of the
+other ports, because ``launch_ready_o`` and ``done_valid_o`` follow its fall at once. The
+internal reset follows ``rst_ni`` low at once and is released synchronously, two clock edges
+after ``rst_ni`` rises. Every flop of the core resets synchronously from it.
 
-- ``launch_ready_o``, ``done_valid_o``, every AXI ``*valid`` output, ``m_axi_bready_o``,
-  ``m_axi_rready_o``, ``atom_req_valid_o`` and ``atom_rsp_ready_o`` are low, so no port accepts
-  or offers a transfer;
-- ``apb_pready_o`` is low, so an APB access waits until reset has ended.
+The handshake outputs enter reset in two ways:
+
+- ``launch_ready_o`` and ``done_valid_o`` are gated by the internal reset and fall with
+  ``rst_ni``, so no descriptor or report passes at the first clock edge with ``rst_ni`` low.
+- Every AXI valid and ready output, ``atom_req_valid_o``, ``atom_rsp_ready_o`` and
+  ``apb_pready_o`` keep their values until that edge, so a transfer on these ports can complete
+  at it as the last one before the reset. An APB write that completes there is lost with the
+  reset.
+
+From that edge until the internal reset ends, all of these outputs are low, so no port
+accepts or offers a transfer and an APB access waits. The AXI and atomic outputs stay low for
+one more cycle, so ``m_axi_rready_o``, ``m_axi_bready_o`` and ``atom_rsp_ready_o`` rise one
+cycle after the internal reset ends.
 
 A reset ends every CTA without a completion report, and loses every outstanding AXI or
-atomic transaction. The memory system must be reset with the core, or must drop responses
-to requests made before the reset. The instruction and data caches are empty after reset,
-the control register returns to its reset value and every counter reads zero.
+atomic transaction. The AXI slave and the responder of the atomic port must be reset with the
+core. A reset can cut a write burst between its accepted address and its last data beat, and
+because AXI4 write data carries no ID, a slave that stays up would pair the next burst's data
+with the stale address. The instruction and data caches are empty after reset, the control
+register returns to its reset value and every counter reads zero.
 
 Ports
 -----
@@ -1031,16 +1040,16 @@ AXI4 master
   and the line is not installed.
 - A write response of SLVERR or DECERR traps every lane of the store instruction that wrote
   into that burst with cause 8. EXOKAY is treated as OKAY.
-- The core accepts every R and B beat without backpressure on ``rready`` and ``bready`` except
-  while it is in reset. It never withdraws a valid.
+- The core accepts every R and B beat without backpressure. ``rready`` and ``bready`` are low
+  only around a reset, as given under Clock and reset. The core never withdraws a valid.
 
 Atomic port
 -----------
 
 Global atomics, LR and SC leave on the atomic port, one lane per request. The L2 performs
 requests in the order it accepts them and returns one response per request in the same order.
-Requests are accepted whenever ``atom_req_ready_i`` is high; the core keeps ``atom_rsp_ready_o``
-high except in reset.
+Requests are accepted whenever ``atom_req_ready_i`` is high. The core keeps ``atom_rsp_ready_o``
+high except around a reset, as given under Clock and reset.
 
 .. list-table:: Atomic operations
    :header-rows: 1
