@@ -208,24 +208,29 @@ multiple of 4, the thread count is 0 or above 1024, R is not one of 8, 16, ..., 
 shared-memory size is above 65536. It never fits when it needs more shared memory than the
 build has, more warps than the build has, or more register granules in one partition than the
 partition has (its warps are spread evenly over the partitions, so a partition takes
-ceil(warps / partitions) x R/8 granules). Either
-case is taken at once (``launch_ready_o`` high) and answered with a report of status 2, cause
-13 (invalid) or 14 (never fits), and nothing runs. An invalid descriptor is reported as 13 even
-if it would also never fit.
+ceil(warps / partitions) x R/8 granules). Either case is taken (``launch_ready_o`` high) as
+soon as its report can be queued, at once unless four reports wait or a completion report
+enters the queue in that cycle, and is answered with a report of status 2, cause 13 (invalid)
+or 14 (never fits). Nothing runs. An invalid descriptor is reported as 13 even if it would
+also never fit.
 
-A valid descriptor that fits the build is held (``launch_ready_o`` low) until the core has all
-of these free at once, and is then taken:
+A valid descriptor that fits the build is held (``launch_ready_o`` low) until allocation has
+found all of these free at once, and is then taken:
 
 - one CTA slot of 16, which also gives the CTA its barrier;
 - ceil(threads / 32) warp slots;
 - R / 8 register granules for each warp, contiguous within the warp's partition;
 - ceil(shared bytes / 1024) shared-memory granules of 1 KB, contiguous.
 
-Launches are taken in order. A held descriptor blocks the ones behind it. Allocation takes a
-few cycles plus one cycle per warp, so a 32-warp CTA starts about 70 cycles after it is taken. While the control
-register's enable bit is clear, an instruction-cache invalidation is in progress or the
-shared-memory sweep after reset runs (see Error correction), no descriptor is taken (the
-validity check of an offered descriptor still waits).
+Launches are taken in order. A held descriptor blocks the ones behind it. On an idle core, a
+valid descriptor is taken 3 cycles plus one per warp after it is first offered (4 cycles for one
+warp, 19 for sixteen), counted from the first cycle after the internal reset ends when it is
+offered through a reset. Its W warps are then launched one per cycle in the next W cycles, and
+the descriptor behind it is handled from the cycle after as if first offered then. The time
+from a warp's launch to its first instruction is not specified. While the control register's
+enable bit is clear, an instruction-cache invalidation is in progress or the shared-memory sweep
+after reset runs (see Error correction), no descriptor is taken (the validity check of an
+offered descriptor still waits).
 
 Each warp starts with every thread at the entry PC and every register reading zero. Warp ``k``
 of the CTA holds threads ``32k`` to ``32k+31``; in the last warp only the threads below the
