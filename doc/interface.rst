@@ -1086,7 +1086,9 @@ The APB slave answers in the second cycle of the access phase (one wait state). 
 that is not in the table answers with ``apb_pslverr_o`` set: reads return zero and writes are
 dropped. Writes to read-only registers are ignored without an error. Counters are 32 bits,
 wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear. A counter
-takes each event one cycle after the event.
+takes each event one cycle after the event. A clear drops every event up to the cycle after the
+last cycle of the write's access (the cycle with ``apb_pready_o`` high), and every later event is
+counted.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1138,7 +1140,8 @@ takes each event one cycle after the event.
    * - 0x10C, 0x110
      - FMA_BUSY0, FMA_BUSY1
      - RO
-     - cycles in which the partition's FMA pipe accepts a beat
+     - cycles in which the partition's FMA pipe accepts a beat; every binary32 and packed FP16 or
+       BF16 instruction other than FDIV, FSQRT, FLW and FSW runs on the FMA pipe, two beats each
    * - 0x114, 0x118
      - ALU_BUSY0, ALU_BUSY1
      - RO
