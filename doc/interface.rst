@@ -347,11 +347,12 @@ raise cause 1.
 Registers
 ~~~~~~~~~
 
-A CTA declares R registers per thread. Integer register ``xn`` and float register ``fn`` share
-register slot ``n``, so a CTA with R registers may use ``x0`` to ``x(R/2-1)`` and ``f0`` to
-``f(R/2-1)``. An instruction that names any other register in a field it uses traps with cause
-2 when it reaches issue. ``x0`` reads zero and writes to it are dropped. Every register reads
-zero until its first write in the CTA, whatever ran before on the same warp slot.
+A CTA declares R registers per thread, counted over both register files. Integer register
+``xn`` and float register ``fn`` are separate registers with one number ``n``, so a CTA with R
+registers may use ``x0`` to ``x(R/2-1)`` and ``f0`` to ``f(R/2-1)``. An instruction that names
+any other register in a field it uses traps with cause 2 when it reaches issue. ``x0`` reads zero
+and writes to it are dropped, and ``f0`` is an ordinary register. Every register reads zero
+until its first write in the CTA, whatever ran before on the same warp slot.
 
 Control transfer and convergence
 --------------------------------
@@ -409,7 +410,9 @@ CTA barrier
 is released when the count equals the CTA's live threads (its size less the threads that have
 exited). Exits are counted too, so threads that exit early never hold the barrier. On release
 every blocked thread of the CTA becomes ready at the PC after its ``bar.sync``. The threads of
-one warp may reach the barrier from different paths.
+one warp may reach the barrier from different paths. The shared-memory stores and atomics that
+threads make before ``bar.sync`` are performed before any thread leaves the barrier, so shared
+accesses after it see them.
 
 SIMT extension
 --------------
@@ -553,10 +556,11 @@ Shared-memory conflicts
 
 Shared memory has 32 banks of 4 bytes; byte address a is in bank (a / 4) mod 32. Lanes that
 read the same word are served together. Lanes that access different words of one bank are
-served one word per cycle. Several lanes that store to one word in one instruction leave the
-value of the highest such lane. Several lanes of one shared atomic on one word are performed
-one at a time in increasing lane order, and each lane receives the value before its own
-operation. Shared stores and atomics of different warps to one word are performed one
+served one word per cycle. Several lanes that store to one byte in one instruction leave the
+value of the highest such lane. The shared loads, stores and atomics of one thread to one
+address take effect in program order. Several lanes of one shared atomic on one word are
+performed one at a time in increasing lane order, and each lane receives the value before its
+own operation. Shared stores and atomics of different warps to one word are performed one
 instruction at a time, each exactly once, in an order that is free.
 
 Packed FP16 and BF16
@@ -997,6 +1001,9 @@ allocate on writes. A store or atomic removes its line from the L1D.
 - LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
   succeeds only if the same thread's reservation on that address is still valid. The L2 must
   clear a thread's reservation on any store or atomic by another thread to the reserved word.
+  An SC without an earlier LR of its own thread may succeed or fail, because a thread of a later
+  CTA on the same warp slot and lane has the ID of an exited thread whose reservation the L2 may
+  still hold.
 - Instruction fetch reads memory through the instruction cache, which is not coherent with
   stores. Code written to memory is seen only after the APB instruction-cache invalidation.
 
