@@ -51,22 +51,31 @@ Clock and reset
 ---------------
 
 The core has one clock, ``clk_i`` (target 320 MHz), and one active-low reset input,
-``rst_ni``. The internal reset follows ``rst_ni`` low at once and is released synchronously,
-two clock edges after ``rst_ni`` rises. Every flop of the core resets synchronously from it, so
-the outputs take their reset values at the first clock edge after ``rst_ni`` falls and keep
-their old values until then. ``launch_ready_o`` and the APB outputs also depend on the inputs of
-their own port in the same cycle, so a descriptor or an APB access can be taken in the cycle it
-is first offered. While the internal reset is asserted:
+``rst_ni``. The reset must be driven synchronously to ``clk_i``, with the input timing of the
+other ports, because ``launch_ready_o`` and ``done_valid_o`` follow its fall at once. The
+internal reset follows ``rst_ni`` low at once and is released synchronously, two clock edges
+after ``rst_ni`` rises. Every flop of the core resets synchronously from it.
 
-- ``launch_ready_o``, ``done_valid_o``, every AXI ``*valid`` output, ``m_axi_bready_o``,
-  ``m_axi_rready_o``, ``atom_req_valid_o`` and ``atom_rsp_ready_o`` are low, so no port accepts
-  or offers a transfer;
-- ``apb_pready_o`` is low, so an APB access waits until reset has ended.
+The handshake outputs enter reset in two ways:
+
+- ``launch_ready_o`` and ``done_valid_o`` are gated by the internal reset and fall with
+  ``rst_ni``, so no descriptor or report passes at the first clock edge with ``rst_ni`` low.
+- Every AXI valid and ready output, ``atom_req_valid_o``, ``atom_rsp_ready_o`` and
+  ``apb_pready_o`` keep their values until that edge, so a transfer on these ports can complete
+  at it as the last one before the reset. An APB write that completes there is lost with the
+  reset.
+
+From that edge until the internal reset ends, all of these outputs are low, so no port
+accepts or offers a transfer and an APB access waits. The AXI and atomic outputs stay low for
+one more cycle, so ``m_axi_rready_o``, ``m_axi_bready_o`` and ``atom_rsp_ready_o`` rise one
+cycle after the internal reset ends.
 
 A reset ends every CTA without a completion report, and loses every outstanding AXI or
-atomic transaction. The memory system must be reset with the core, or must drop responses
-to requests made before the reset. The instruction and data caches are empty after reset,
-the control register returns to its reset value and every counter reads zero.
+atomic transaction. The AXI slave and the responder of the atomic port must be reset with the
+core. A reset can cut a write burst between its accepted address and its last data beat, and
+because AXI4 write data carries no ID, a slave that stays up would pair the next burst's data
+with the stale address. The instruction and data caches are empty after reset, the control
+register returns to its reset value and every counter reads zero.
 
 Ports
 -----
@@ -199,24 +208,29 @@ multiple of 4, the thread count is 0 or above 1024, R is not one of 8, 16, ..., 
 shared-memory size is above 65536. It never fits when it needs more shared memory than the
 build has, more warps than the build has, or more register granules in one partition than the
 partition has (its warps are spread evenly over the partitions, so a partition takes
-ceil(warps / partitions) x R/8 granules). Either
-case is taken at once (``launch_ready_o`` high) and answered with a report of status 2, cause
-13 (invalid) or 14 (never fits), and nothing runs. An invalid descriptor is reported as 13 even
-if it would also never fit.
+ceil(warps / partitions) x R/8 granules). Either case is taken (``launch_ready_o`` high) as
+soon as its report can be queued, at once unless four reports wait or a completion report
+enters the queue in that cycle, and is answered with a report of status 2, cause 13 (invalid)
+or 14 (never fits). Nothing runs. An invalid descriptor is reported as 13 even if it would
+also never fit.
 
-A valid descriptor that fits the build is held (``launch_ready_o`` low) until the core has all
-of these free at once, and is then taken:
+A valid descriptor that fits the build is held (``launch_ready_o`` low) until allocation has
+found all of these free at once, and is then taken:
 
 - one CTA slot of 16, which also gives the CTA its barrier;
 - ceil(threads / 32) warp slots;
 - R / 8 register granules for each warp, contiguous within the warp's partition;
 - ceil(shared bytes / 1024) shared-memory granules of 1 KB, contiguous.
 
-Launches are taken in order. A held descriptor blocks the ones behind it. Allocation takes a
-few cycles plus one cycle per warp, so a 32-warp CTA starts about 70 cycles after it is taken. While the control
-register's enable bit is clear, an instruction-cache invalidation is in progress or the
-shared-memory sweep after reset runs (see Error correction), no descriptor is taken (the
-validity check of an offered descriptor still waits).
+Launches are taken in order. A held descriptor blocks the ones behind it. On an idle core, a
+valid descriptor is taken 3 cycles plus one per warp after it is first offered (4 cycles for one
+warp, 19 for sixteen), counted from the first cycle after the internal reset ends when it is
+offered through a reset. Its W warps are then launched one per cycle in the next W cycles, and
+the descriptor behind it is handled from the cycle after as if first offered then. The time
+from a warp's launch to its first instruction is not specified. While the control register's
+enable bit is clear, an instruction-cache invalidation is in progress or the shared-memory sweep
+after reset runs (see Error correction), no descriptor is taken (the validity check of an
+offered descriptor still waits).
 
 Each warp starts with every thread at the entry PC and every register reading zero. Warp ``k``
 of the CTA holds threads ``32k`` to ``32k+31``; in the last warp only the threads below the
@@ -333,11 +347,12 @@ raise cause 1.
 Registers
 ~~~~~~~~~
 
-A CTA declares R registers per thread. Integer register ``xn`` and float register ``fn`` share
-register slot ``n``, so a CTA with R registers may use ``x0`` to ``x(R/2-1)`` and ``f0`` to
-``f(R/2-1)``. An instruction that names any other register in a field it uses traps with cause
-2 when it reaches issue. ``x0`` reads zero and writes to it are dropped. Every register reads
-zero until its first write in the CTA, whatever ran before on the same warp slot.
+A CTA declares R registers per thread, counted over both register files. Integer register
+``xn`` and float register ``fn`` are separate registers with one number ``n``, so a CTA with R
+registers may use ``x0`` to ``x(R/2-1)`` and ``f0`` to ``f(R/2-1)``. An instruction that names
+any other register in a field it uses traps with cause 2 when it reaches issue. ``x0`` reads zero
+and writes to it are dropped, and ``f0`` is an ordinary register. Every register reads zero
+until its first write in the CTA, whatever ran before on the same warp slot.
 
 Control transfer and convergence
 --------------------------------
@@ -395,7 +410,9 @@ CTA barrier
 is released when the count equals the CTA's live threads (its size less the threads that have
 exited). Exits are counted too, so threads that exit early never hold the barrier. On release
 every blocked thread of the CTA becomes ready at the PC after its ``bar.sync``. The threads of
-one warp may reach the barrier from different paths.
+one warp may reach the barrier from different paths. The shared-memory stores and atomics that
+threads make before ``bar.sync`` are performed before any thread leaves the barrier, so shared
+accesses after it see them.
 
 SIMT extension
 --------------
@@ -539,10 +556,11 @@ Shared-memory conflicts
 
 Shared memory has 32 banks of 4 bytes; byte address a is in bank (a / 4) mod 32. Lanes that
 read the same word are served together. Lanes that access different words of one bank are
-served one word per cycle. Several lanes that store to one word in one instruction leave the
-value of the highest such lane. Several lanes of one shared atomic on one word are performed
-one at a time in increasing lane order, and each lane receives the value before its own
-operation. Shared stores and atomics of different warps to one word are performed one
+served one word per cycle. Several lanes that store to one byte in one instruction leave the
+value of the highest such lane. The shared loads, stores and atomics of one thread to one
+address take effect in program order. Several lanes of one shared atomic on one word are
+performed one at a time in increasing lane order, and each lane receives the value before its
+own operation. Shared stores and atomics of different warps to one word are performed one
 instruction at a time, each exactly once, in an order that is free.
 
 Packed FP16 and BF16
@@ -983,6 +1001,9 @@ allocate on writes. A store or atomic removes its line from the L1D.
 - LR/SC reservations are kept by the L2 and named by the thread on the atomic port. An SC
   succeeds only if the same thread's reservation on that address is still valid. The L2 must
   clear a thread's reservation on any store or atomic by another thread to the reserved word.
+  An SC without an earlier LR of its own thread may succeed or fail, because a thread of a later
+  CTA on the same warp slot and lane has the ID of an exited thread whose reservation the L2 may
+  still hold.
 - Instruction fetch reads memory through the instruction cache, which is not coherent with
   stores. Code written to memory is seen only after the APB instruction-cache invalidation.
 
@@ -1031,16 +1052,16 @@ AXI4 master
   and the line is not installed.
 - A write response of SLVERR or DECERR traps every lane of the store instruction that wrote
   into that burst with cause 8. EXOKAY is treated as OKAY.
-- The core accepts every R and B beat without backpressure on ``rready`` and ``bready`` except
-  while it is in reset. It never withdraws a valid.
+- The core accepts every R and B beat without backpressure. ``rready`` and ``bready`` are low
+  only around a reset, as given under Clock and reset. The core never withdraws a valid.
 
 Atomic port
 -----------
 
 Global atomics, LR and SC leave on the atomic port, one lane per request. The L2 performs
 requests in the order it accepts them and returns one response per request in the same order.
-Requests are accepted whenever ``atom_req_ready_i`` is high; the core keeps ``atom_rsp_ready_o``
-high except in reset.
+Requests are accepted whenever ``atom_req_ready_i`` is high. The core keeps ``atom_rsp_ready_o``
+high except around a reset, as given under Clock and reset.
 
 .. list-table:: Atomic operations
    :header-rows: 1
@@ -1072,7 +1093,9 @@ The APB slave answers in the second cycle of the access phase (one wait state). 
 that is not in the table answers with ``apb_pslverr_o`` set: reads return zero and writes are
 dropped. Writes to read-only registers are ignored without an error. Counters are 32 bits,
 wrap around, reset to zero and are cleared together by writing 1 to CTRL.clear. A counter
-takes each event one cycle after the event.
+takes each event one cycle after the event. A clear drops every event up to the cycle after the
+last cycle of the write's access (the cycle with ``apb_pready_o`` high), and every later event is
+counted.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1124,7 +1147,8 @@ takes each event one cycle after the event.
    * - 0x10C, 0x110
      - FMA_BUSY0, FMA_BUSY1
      - RO
-     - cycles in which the partition's FMA pipe accepts a beat
+     - cycles in which the partition's FMA pipe accepts a beat; every binary32 and packed FP16 or
+       BF16 instruction other than FDIV, FSQRT, FLW and FSW runs on the FMA pipe, two beats each
    * - 0x114, 0x118
      - ALU_BUSY0, ALU_BUSY1
      - RO
@@ -1150,11 +1174,14 @@ takes each event one cycle after the event.
    * - 0x130
      - REPLAY_BANK
      - RO
-     - refused for a busy shared-memory bank
+     - shared-memory instructions refused because shared memory cannot take them (an earlier
+       shared instruction is already waiting for its rounds)
    * - 0x134
      - REPLAY_PORT
      - RO
-     - refused for a busy atomic port or LSU input
+     - global atomic, LR and SC instructions, or lanes of them, refused because the atomic
+       request queue of the core (16 lanes) is full or all four atomic instruction slots of the
+       LSU are busy
    * - 0x138, 0x13C
      - BANK_CONFLICT0, BANK_CONFLICT1
      - RO
