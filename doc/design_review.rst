@@ -10,8 +10,9 @@ collector's bank reads and moves, several memory instructions per warp, the pipe
 memory on macros, packed FP16 and BF16, the registered launch fields and stage-1 operand
 routing, the LSU's registered allocation counts and store line buffers, the fill slots of the L1D, the
 matrix multiply-accumulate pipe, the bound on the replay wait, the trap report at retirement and
-the collector's move from the bank outputs, and the error correction of the register file and
-shared memory) was reviewed the same way, by a reviewer who had only
+the collector's move from the bank outputs, the error correction of the register file and
+shared memory, and the refusal of memory instructions for a busy shared memory, atomic slot or
+atomic queue) was reviewed the same way, by a reviewer who had only
 the requirements and the change. The table keeps every fault, its fix, and the test or run that covers it. A row whose test does
 not exist yet says so.
 
@@ -1159,6 +1160,105 @@ not exist yet says so.
      - Not yet covered. An L1D unit phase with a two-line store refused on its first line,
        with a load to the second line while the first is held, would check the per-line
        hold at the ports.
+   * - DR-121
+     - The change said that an atomic keeps its slot until its last lane is written back or it
+       is dropped. Read literally, an atomic of an aborting CTA with lanes still at the atomic
+       port frees its slot at the drop, a fresh atomic of another CTA takes it, and the late
+       answers land in the new atomic's results.
+     - high (wording)
+     - The RTL already keeps a dropped atomic's slot until every accepted lane is answered and
+       only then retires it without a result, because a drop marks the slot as fully accepted.
+       The notes now say so.
+     - The ``abort_*`` kernels with atomics and the reference model's per-lane check. Not
+       covered by an assertion that no slot is allocated while it waits for answers.
+   * - DR-122
+     - Only a fresh instruction was barred from a held unit. A shared load refused behind an
+       older store of its warp replays after the store is accepted, finds shared memory free
+       while the unit is held for another warp's woken replay, and takes it. The woken replay
+       is refused for ``WAIT_BANK`` again, and this can repeat without a bound.
+     - medium
+     - Every instruction other than the holder's own replay needs a free unit beyond the held
+       ones, first pass or replay. For shared memory the unit is a spare register behind the
+       waiting register, and the waiting register itself is never held.
+     - LSU checker assertions that a replay woken for ``WAIT_BANK`` or ``WAIT_SLOT`` is not
+       refused again for its resource (``g_unit[*].a_wake_kept``) and that the held count never
+       exceeds the free units, in every top-level run, with ``smem_bank_busy`` and
+       ``smem_bank_busy_large`` reaching the bank refusal.
+   * - DR-123
+     - An atomic lane refused for ``WAIT_PORT`` leaves a gap in the atomic's lanes. The line
+       hold of an earlier order refusal ended with the first accepted lane, so a load of
+       another warp can open a refill of the line in the gap, and the replay is refused for
+       ``WAIT_ORDER`` again. An atomic can wait for 41 fill slot frees once per lane.
+     - medium
+     - Not changed. The bound of 41 frees holds per line request, which for an atomic is one
+       lane, as the interface specification states it, and every wait is bounded, so no hang
+       follows. The notes give the bound per instruction as 41 frees for each of its lanes.
+     - Listed as weakness atomic-split-hold. No kernel forces the gap.
+   * - DR-124
+     - An atomic that writes no register, or has no lane left to access, would never free a
+       slot if the slot waited for a written result.
+     - low
+     - An atomic with no lane left takes no slot. Every other one frees its slot when its
+       writeback is taken, whether or not it writes a register.
+     - ``atomic_slow_line_and`` (``amoand.w`` to ``x0``), in which every atomic completes.
+   * - DR-125
+     - The change did not say how a count of free LSU units is shared between the waiters of
+       the two partitions.
+     - low
+     - The LSU wakes the waiters of both partitions from one age order, as for the L1D's
+       resources, so each unit goes to one warp.
+     - ``smem_bank_busy_large`` (both partitions) and the LSU checker's count of holds against
+       free units.
+   * - DR-126
+     - Several atomic lanes decided in one cycle would need the held and free counts updated
+       lane by lane.
+     - low
+     - Not a fault. The LSU sends at most one line request, so one atomic lane, a cycle.
+     - None needed.
+   * - DR-127
+     - The change gave no bound on the wait for ``WAIT_BANK`` and ``WAIT_SLOT``.
+     - low
+     - The general bound applies: one waiter per warp, woken oldest first, so a waiter is woken
+       within N units of its resource freed beyond the held ones. The notes say so.
+     - ``a_wake_within_units`` of the LSU checker covers the two resources.
+   * - DR-128
+     - The list of what the LSU still waits for left out the load table at the address stage.
+     - low
+     - The notes name it. A full table holds an accepted load, which drains.
+     - Not a change of the RTL.
+   * - DR-129
+     - The spare register of shared memory was said to move up when the waiting register moves
+       on. If the waiting register moves into the round register in the cycle of a hand-over
+       into the spare, the spare could be left full behind an empty waiting register, and its
+       instruction would wait for a move that never comes, or a later hand-over into the empty
+       waiting register would pass it.
+     - high (wording)
+     - Not a fault of the RTL, which takes a hand-over in that cycle into the waiting register
+       when the spare is empty and moves the spare up otherwise, so the spare is full only
+       while the waiting register is. The notes now say so.
+     - ``smem_bank_busy`` and ``smem_bank_busy_large`` against the reference model. Not covered
+       by an assertion of the invariant, and the ``lsu_smem`` unit testbench never hands over
+       into the spare register.
+   * - DR-130
+     - ``a_atomic_no_wait`` and ``a_shared_no_wait`` would fire when the address stage waits
+       behind a load held for a line tag, or the check stage behind a request held by the L1D.
+     - medium
+     - Not a fault. The assertions already require that the next stage can take the
+       instruction (the check stage free, or the request stage free).
+     - The assertions themselves, in every top-level run.
+   * - DR-131
+     - A shared instruction replayed after a refusal behind is neither a first pass nor the held
+       replay, and could take the spare register held for a woken replay.
+     - low
+     - The RTL applies the room check to every instruction but the held one, as DR-122 asks.
+       The notes say so.
+     - ``g_unit[*].a_wake_kept`` of the LSU checker.
+   * - DR-132
+     - The port table of shared memory kept the spare register for a woken replay, while the LSU
+       resources let any instruction with room take it.
+     - low
+     - The notes give the rule once, under LSU resources.
+     - Not a change of the RTL.
 
 In ``abort_misalign`` the split load has 30 lanes in cached lines and lane 30 in a line that
 misses while the MSHRs and the miss queue are full. Because the LSU reports a misaligned lane

@@ -603,7 +603,7 @@ Order check
   ``WAIT_BEHIND``. Shared memory and the fence queue take their instructions as before.
 - A shared instruction that is its warp's oldest but finds shared memory unable to take it
   (see LSU resources) moves to the request stage in the same way and is refused there with
-  ``WAIT_BANK``. A fresh global atomic, LR or SC that gets no atomic slot at the address stage
+  ``WAIT_BANK``. A global atomic, LR or SC that gets no atomic slot at the address stage
   goes on without one and is refused at the request stage with ``WAIT_SLOT``. Neither waits in
   the address or check stage.
 - The check stage and the stages before it do not look at the order, because a refusal of an
@@ -740,8 +740,9 @@ address or check stage for something that the instructions behind it would have 
   while it is empty (``free_o``), or into the spare register behind it (``spare_o``). The spare
   register is the unit. A shared instruction that finds no room is refused.
 - ``WAIT_SLOT``: the four atomic slots. A global atomic, LR or SC takes a slot at the address
-  stage for its first pass and keeps it through every refusal until its last lane is written
-  back or it is dropped, because the slot gathers the old values of its accepted lanes. A warp
+  stage for its first pass and keeps it through every refusal until every accepted lane is
+  answered and the atomic retires, also when it is dropped, because the slot gathers the old
+  values of its accepted lanes. An atomic with no lane left to access takes no slot. A warp
   has at most one such instruction unaccepted, because an atomic issues only while its warp has
   no other memory instruction before acceptance.
 
@@ -757,12 +758,13 @@ The LSU hands out these units itself, without the L1D's counts:
   step (the hand-over, or the slot at the address stage) or is refused again, or until its
   entry is dropped or its warp launched. Because the count is taken from the free units in
   every cycle, a hold that ends without taking its unit needs no wake given back.
-- A fresh atomic takes a slot, and a fresh shared instruction the spare register, only if the
-  free units exceed the held ones and the refusal of the cycle, and no waiter on the resource
-  was left unwoken in the previous cycle. Both are taken from registers, so no count of waiters
+- Any other atomic takes a slot, and any other shared instruction the spare register, only if
+  the free units exceed the held ones and the refusal of the cycle, and no waiter on the
+  resource was left unwoken in the previous cycle. This holds for a first pass and for a replay
+  refused behind alike. Both are taken from registers, so no count of waiters
   reaches the stage that takes the unit. In a cycle that wakes older waiters with units to
-  spare the fresh instruction is refused although one would be left, which costs it a replay.
-  The held instruction itself takes its unit.
+  spare the instruction is refused although one would be left, which costs it a replay. The
+  held instruction itself takes its unit.
 - The waiting register is never held. A hold lasts for the replay's trip through the scheduler
   and the collector, and if fresh shared instructions had to leave the whole of shared memory
   to it, every shared instruction of that time would be refused as well and the refusals would
@@ -839,13 +841,16 @@ slot when it reaches an MSHR. The wait is then bounded as follows:
 - The request is refused for ``WAIT_ORDER`` only while one of those slots, or that queued miss
   or the slot it takes, is busy. The queued miss takes its MSHR within 16 allocations, and every
   slot frees within T_R of its MSHR's allocation plus its answers.
-- The free of the last of them wakes the request, and its replay, passed by at most
-  16 x (W - 1) replays of other warps (younger instructions of its own warp can be refused
-  behind it after the wake), is accepted, or is refused for the write tracker or the atomic
-  queue (both bounded as above). A line request of a store or atomic therefore waits for at
-  most 41 fill slot frees of its line, the 40 slots and the one its queued miss takes. The hold is per line request: a store over two lines holds the first
-  only until that request is accepted, and its second line may then be refused afresh, so the
-  store waits for at most 41 frees of each of its lines.
+- The free of the last of them wakes the request, and its replay, passed by at most 16 x (W - 1)
+  replays of other warps (younger instructions of its own warp can be refused behind it after
+  the wake), is accepted, or is refused for the write tracker or the atomic queue (both bounded
+  as above). A line request of a store or atomic therefore waits for at most 41 fill slot frees
+  of its line, the 40 slots and the one its queued miss takes. The hold is per line request: a
+  store over two lines holds the first only until that request is accepted, and its second line
+  may then be refused afresh, so the store waits for at most 41 frees of each of its lines. An
+  atomic's line request is one lane. An atomic lane refused for the atomic queue leaves a gap
+  after the lanes accepted before it, in which a load miss of another warp can open a refill of
+  the line, so an atomic waits for at most 41 frees for each of its lanes.
 - A load refused behind a held line is woken by every slot free and by the end of the hold, and
   then waits like any other miss.
 
@@ -858,15 +863,15 @@ replay (``a_wt_hold_first_line``), and the same for the atomic queue (``a_port_w
 ``a_port_hold_first_lane``). For the units of the LSU it asserts that the held count equals the
 holds and never exceeds the free units, and that a woken replay is not refused again for its
 unit (``g_unit[*].a_wake_kept``). It also asserts that no atomic waits in the address stage and
-no shared instruction waits in the check stage (``a_atomic_no_wait``, ``a_shared_no_wait``).
-The L1D checker keeps its own count of busy tracker entries and asserts that no store is refused for the tracker while the free entries exceed the
-held and reported ones (``a_wt_fresh_room``). It also keeps its own copy of the line holds, with
-the fill slots and queued miss of each held line at its first refusal, and asserts that no miss
-to a held line takes a new MSHR or queue slot (``a_order_hold_no_miss``) and that a held request
-is refused for ``WAIT_ORDER`` only while one of those recorded units is busy
-(``a_order_hold_bound``). The LSU checker asserts that the acceptance that ends a hold is of
-the held line (``a_order_hold_line``), because a replay starts at its lowest lane left, which
-is the lead lane of the refused request.
+no shared instruction waits in the check stage (``a_atomic_no_wait``, ``a_shared_no_wait``). The
+L1D checker keeps its own count of busy tracker entries and asserts that no store is refused for
+the tracker while the free entries exceed the held and reported ones (``a_wt_fresh_room``). It
+also keeps its own copy of the line holds, with the fill slots and queued miss of each held line
+at its first refusal, and asserts that no miss to a held line takes a new MSHR or queue slot
+(``a_order_hold_no_miss``) and that a held request is refused for ``WAIT_ORDER`` only while one
+of those recorded units is busy (``a_order_hold_bound``). The LSU checker asserts that the
+acceptance that ends a hold is of the held line (``a_order_hold_line``), because a replay starts
+at its lowest lane left, which is the lead lane of the refused request.
 
 Abort and launch
 ~~~~~~~~~~~~~~~~
@@ -974,9 +979,11 @@ LSU and L1D (``sct_dmem_if``)
   that finds the atomic queue full is refused with ``WAIT_PORT``.
 - The L1D holds ``req_ready`` low only for a load hit that meets an install or a load output
   queue without room, for a store line whose write buffer is full, and in the first cycle after
-  reset. The LSU's check stage waits only for a line tag of a load, for room in the fence queue
-  and, for a store with misaligned lanes, for its warp's write responses. Each of these is
-  freed by requests already accepted, never by an instruction behind the one that waits.
+  reset. The LSU's address stage waits only for a load table entry of a first pass of a load,
+  which a full table frees by an accepted load (see Abort and launch), and its check stage only
+  for a line tag of a load, for room in the fence queue and, for a store with misaligned lanes,
+  for its warp's write responses. Each of these is freed by requests already accepted, never
+  by an instruction behind the one that waits.
 - A store or atomic request refused with ``WAIT_ORDER`` holds its line from that refusal until a
   store or atomic request of its warp is accepted, or until its instruction is dropped. While a
   line is held, a load miss to it that does not merge into the line's MSHR or fill slot is
@@ -1189,7 +1196,7 @@ Ports
      - the waiting register is empty, so an instruction can be handed over (registered)
    * - ``spare_o``
      - out
-     - the spare register is empty, so a woken replay can be handed over while ``free_o`` is
+     - the spare register is empty, so an instruction can be handed over while ``free_o`` is
        low (registered)
    * - ``start_i``, ``inst_i``, ``lanes_i``, ``addr_i``, ``data_i``, ``trap_i``
      - in
@@ -1220,8 +1227,10 @@ An instruction passes these registers:
   lanes that wait on a write in D (see Rounds) are taken out, so the round register is never
   loaded while it holds a pending lane.
 - Spare register. A hand-over while the waiting register is full goes into the spare register,
-  which moves into the waiting register when that one moves on. The LSU keeps it for a replay
-  woken for shared memory while one waits (see LSU resources).
+  which moves into the waiting register in the cycle that one moves on. A hand-over in that
+  cycle goes into the waiting register if the spare is empty and into the spare otherwise, so
+  the spare is full only while the waiting register is, and instructions keep their hand-over
+  order. Who may take the spare is given under LSU resources.
 - Round register (R). It holds the instruction's bank, row and byte per lane, its store data and
   its pending lanes. Each cycle it selects one round and accesses the banks.
 - Data stage (D), one cycle after the round. Read data return, load and atomic values are placed
