@@ -1014,13 +1014,10 @@ the reference model, and the kernels also check their final words.
        conflict on bank w. After a barrier each thread reads the next warp's words
      - ``smem_bank_busy``, ``smem_bank_busy_large``
 
-On the present RTL only ``atomic_slow_line_four`` passes on both builds. Every other slow-line
-kernel hangs on both builds: the refused atomics are replayed after the slow refill's last beat,
-and then no AR, AW or atomic request follows and no completion is reported, so the watchdog ends
-the run 20,000 cycles later. In ``atomic_slow_line`` on the Small build (seed 1101) the lanes of
-four warps on lines 0 to 4 reach the atomic port before the refill returns. The port and bank
-kernels complete with correct results, but REPLAY_PORT and REPLAY_BANK read 0, so nothing is
-refused for a busy resource. These rows are in the known-issues list.
+All of them pass on both builds. On an LSU that holds a fresh atomic in the address stage until
+an atomic slot frees, and a shared instruction in the check stage until shared memory has room,
+every slow-line kernel except ``atomic_slow_line_four`` hangs, and the port and bank kernels
+fail their counter checks.
 
 Error correction
 ----------------
