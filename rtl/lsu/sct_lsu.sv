@@ -185,7 +185,7 @@ module sct_lsu
 
   // A shared instruction that finds no room in shared memory is refused instead of waiting
   // here ahead of every instruction behind it. The spare register behind the waiting register
-  // is taken by a fresh instruction only while no replay waits for it.
+  // is taken by an instruction other than the held replay only while no replay waits for it.
   assign smem_ok = smem_free || (smem_spare && (unit_room[UNIT_BANK] || unit_held[UNIT_BANK]));
 
   always_comb begin
