@@ -39,7 +39,7 @@ module sct_lsu_order
     input  mem_seq_t              unit_seq_i [LSU_UNITS],
     input  logic                  unit_step_i[LSU_UNITS],  // it takes its local step
     output logic                  unit_held_o[LSU_UNITS],  // a unit is held for it
-    output logic                  unit_room_o[LSU_UNITS],  // a fresh one may take a unit
+    output logic                  unit_room_o[LSU_UNITS],  // any other one may take a unit
 
     output logic [NUM_WARPS-1:0] wake_o,
 
@@ -372,10 +372,10 @@ module sct_lsu_order
         unit_free_i[u] - UNIT_W'(unit_count_q[u]) : '0;
   end
 
-  // A fresh instruction takes a unit only when no waiter on it is left unwoken and the free
-  // units exceed the held ones and the refusal of this cycle. Both come from registers, so no
+  // An instruction other than the held replay takes a unit only when no waiter on it is left
+  // unwoken and the free units exceed the held ones and the refusal of this cycle. Both come from registers, so no
   // count of waiters reaches the stage that takes the unit. The decision is strict in a cycle
-  // that wakes older waiters with units to spare, which only costs the fresh one a replay.
+  // that wakes older waiters with units to spare, which only costs that instruction a replay.
   logic [LSU_UNITS-1:0] unit_open_q;  // no waiter was left unwoken in the previous cycle
   logic [LSU_UNITS-1:0] unit_open_d;
   logic [LSU_UNITS-1:0] unit_arrive;  // refused for the unit in this cycle
